@@ -1,0 +1,463 @@
+..
+   ============================================================================
+   design.rst : design specification of the calibration engine
+   ============================================================================
+
+=====================================
+Chegutu-TIADC design specification
+=====================================
+
+1. Design
+=========
+
+Chegutu-TIADC corrects the mismatch of a time-interleaved converter of LANES
+sub-ADCs. Every clock one word of LANES samples enters, passes a correction
+pipeline of fixed latency and leaves on an AXI4-Stream master. The corrected
+words also feed a statistics engine. At the end of each block of words the
+statistics are turned into per-lane errors against the all-lane average, the
+errors into coefficient updates, and the updates into a new coefficient bank
+that is swapped in for every lane at the next block start. The block runs in
+one clock domain. Ports and registers are specified in the interface
+specification (``interface.rst``).
+
+The units and the signals between them are listed below.
+
+============  =================================================================
+Unit          Contents
+============  =================================================================
+chg_framer    input register, neighbor window, overrange capture, block tags
+chg_correct   one chg_lane_fir per lane (D2 to D7), swap point
+chg_bank      active, shadow and last-good banks, clamps in force, swaps
+chg_stats     per-lane accumulators, counts, snapshot
+chg_error     two passes over the snapshot, qualifier verdict, errors
+chg_adapt     step state, gears, increments, leakage, clamps, shadow writes
+chg_guard     guard metric, good and revert decisions
+chg_regs      APB4 slave, register map, counters, interrupt
+============  =================================================================
+
+2. Builds and number formats
+============================
+
+2.1 Builds
+----------
+
+The configuration struct has three fields: LANES, WIDTH (W) and COEF_W (C).
+The following builds are the only ones.
+
+===========  =====  =====  ======  =========================
+Build        LANES  WIDTH  COEF_W  Use
+===========  =====  =====  ======  =========================
+default      8      12     18      reference flow, targets
+b2w8c14      2      8      14      smallest, formal proofs
+b4w14c20     4      14     20
+b16w14c20    16     14     20      largest
+b16w8c14     16     8      14
+b2w14c20     2      14     20
+===========  =====  =====  ======  =========================
+
+LB is log2(LANES). Samples are W-bit two's complement integers.
+
+2.2 Coefficients
+----------------
+
+Each lane has four signed C-bit coefficients. Their formats are given below.
+KF = C - W + 4 is the number of fraction bits of K, and TF = C + 1 the number
+of fraction bits of the taps.
+
+=====  ===================================  ==================  =====
+Field  Meaning                              Fraction bits       Reset
+=====  ===================================  ==================  =====
+K      output offset, subtracted            KF                  0
+G      center tap minus one                 TF                  0
+S      antisymmetric outer tap (skew)       TF                  0
+B      symmetric outer tap (bandwidth)      TF                  0
+=====  ===================================  ==================  =====
+
+The taps of lane m are B - S on the previous full-rate sample, 1 + G on its
+own sample and B + S on the next one.
+
+2.3 Lane filter
+---------------
+
+For lane m of word k, with x_p the previous full-rate sample, x its own and
+x_n the next one, the exact sum in units of 2^-TF is
+
+.. code-block:: text
+
+   acc = (x << TF) + G*x + S*(x_n - x_p) + B*(x_n + x_p) - (K << (W - 3))
+
+It is computed in C + W + 4 bits, which cannot overflow. The output is acc
+divided by 2^TF, rounded half to even, and saturated to the W-bit range. A
+lane whose result was saturated sets its saturation flag.
+
+The previous sample of lane 0 is lane LANES-1 of word k-1, and the next
+sample of lane LANES-1 is lane 0 of word k+1. With two lanes both outer
+samples of a lane come from the other lane: lane 0 takes lane 1 of words k-1
+and k, and lane 1 takes lane 0 of words k and k+1.
+An invalid word is zeroed at the input register, so it supplies zeros to its
+neighbors.
+
+3. Datapath and block timing
+============================
+
+3.1 Pipeline
+------------
+
+The correction pipeline has eight register stages and a latency of exactly
+8 cycles for every build. A word presented at the converter port in cycle t
+leaves the stream port in cycle t + 8.
+
+=====  ======================================================================
+Stage  Register contents
+=====  ======================================================================
+D0     input word, zeroed when invalid, tags attached
+D1     word k (word k+1 is in D0 at the same time), forming the window
+D2     outer difference and sum per lane, own sample
+D3     three products per lane and K, multiplied with the active bank
+D4     two partial sums
+D5     exact sum acc
+D6     rounded and saturated sample, saturation flag
+D7     stream output register (sample, overrange and saturation flags
+       are zero when the word is invalid)
+=====  ======================================================================
+
+D3 is the only stage that reads the active bank. The word held in D2 is
+multiplied by the bank in force during that clock.
+
+3.2 Block sequencer
+-------------------
+
+The framer counts every clock, valid or not. A block consists of N = 2^n
+statistics words followed by 128 guard words, so one block period is N + 128
+clocks. Each word is tagged at D0 with ``blk_start`` (first word of a block)
+and ``acc`` (one of the N window words). The tags travel with the word.
+
+A block start is issued at the clock edge that loads the block's first word
+into D0. At that edge the framer samples the adaptation enable and the current
+gear's BLOCK_LOG2 (n, 8 to 24, values outside this range are limited to it).
+Both hold for the whole block, so a length or enable change written
+mid-block applies from the next block. The first clock after reset is the
+start of block 0, which uses the reset gear (acquisition).
+
+3.3 Swap point
+--------------
+
+The swap point is the clock at the end of which the block's first word moves
+from D1 to D2. When a swap is pending, the active bank is loaded from the
+shadow bank at that edge for every lane and field at once. The block's first
+word is therefore the first word multiplied by the new bank, and every word
+of a statistics window and the word that follows it are filtered by exactly
+one bank.
+
+3.4 Stream output
+-----------------
+
+``m_axis_tvalid`` is the word's valid bit. ``m_axis_tdata`` holds LANES slots
+of 8 bits (W = 8) or 16 bits (W = 12 or 14), each sample sign-extended to its
+slot, lane 0 in the least significant slot. ``m_axis_tuser`` has one bit per
+lane, set for input overrange of that sample or output saturation. When
+``m_axis_tvalid`` is low, ``m_axis_tdata`` and ``m_axis_tuser`` are zero.
+
+4. Statistics
+=============
+
+4.1 Accumulators
+----------------
+
+The statistics engine takes the corrected word at D7 (the stream output)
+together with its tags. For every window word k it forms products of word k
+with word k+1, never with word k-1. The word after the last window word is a
+guard word filtered by the same bank. An invalid word enters the sums as
+zeros, because its D7 register is zero. Let y[m] be lane m of word k and y'[m]
+lane m of word k+1.
+
+==============  =========================================  =============  ======
+Accumulator     Sum over the window words                  Width          Sign
+==============  =========================================  =============  ======
+mean[m]         y[m]                                       W + 25         signed
+power[m]        y[m]^2                                     2W + 23        unsigned
+pair[m]         y[m]*y[m+1], for m = LANES-1 y[m]*y'[0]    2W + 24        signed
+lag[m]          y[m]*y'[m]                                 2W + 24        signed
+alt[m]          y[m] on even window words, -y[m] on odd    W + 25         signed
+cross_minus     sum over m = 0..LANES-2 of y[m+1]*y'[m]    2W + 24 + LB   signed
+cross_plus      sum over m = 0..LANES-2 of y[m]*y'[m+1]    2W + 24 + LB   signed
+==============  =========================================  =============  ======
+
+The window's first word is even (index 0). cross_minus and cross_plus are
+products at full-rate lags LANES-1 and LANES+1, summed over LANES-1 lane
+positions. With two lanes they each have one term.
+
+The engine also keeps three block values:
+
+* clip_count, the number of window words with any input overrange bit set
+  (25 bits),
+* sat_count, the number of window words with any output saturation flag set
+  (25 bits),
+* aborted, set when a window word or the word after the window is invalid.
+
+The widths hold full scale at N = 2^24, so the sums cannot overflow.
+
+4.2 Snapshot
+------------
+
+The multiply and the accumulate are separate pipeline stages. Once the last
+product of a window has been accumulated, on the next clock every
+accumulator is copied to the snapshot and cleared, and ``snap_valid`` pulses.
+The snapshot also records the block's enable and n as sampled at its block
+start. It stays unchanged until the next window ends. Let T be the cycle in
+which the last window word is on the stream output. The word after it is
+there in T+1, the products of the last word are registered at the end of
+T+1 and accumulated at the end of T+2, and the snapshot is loaded at the end
+of T+3. ``snap_valid`` is high in cycle T+4, the first cycle in which the new
+snapshot is visible.
+
+5. Per-block processing
+=======================
+
+5.1 Sequence
+------------
+
+The sequence starts on the clock after ``snap_valid``. The error former reads
+the snapshot in pass 1 (sums over the lanes, verdict) and pass 2 (one lane's
+errors per step, streamed to the adaptation engine and the guard). The
+adaptation engine writes each lane of the shadow bank, if the block
+qualified, and signals done after the last lane. The guard then decides.
+The sequence has a fixed length for each build. With ``snap_valid`` high in
+cycle T+4, the guard's decision is issued in cycle T+4+SEQ_LEN, where
+SEQ_LEN = 2*LANES + 32. ``seq_busy`` is high from cycle T+5 to cycle
+T+4+SEQ_LEN inclusive. The decision takes effect at the end of its cycle: the
+last-good copy, the revert, the swap request, the gear change and the
+interrupt causes are all visible in the next cycle. Units that finish early
+wait for the fixed decision cycle. The next block start is issued at D0 no
+earlier than cycle T+122, so the sequence ends at least 50 cycles before it
+at 16 lanes. An assertion checks that ``seq_busy`` is low whenever a block
+start is issued.
+
+The notation below uses integer arithmetic. ``a >>> s`` is an arithmetic
+shift right (rounding toward minus infinity). ``trunc(a, s)`` is a divided by
+2^s rounded toward zero (sign(a) * (abs(a) >> s)) for s >= 0 and a << -s for
+s < 0. ``sat(a)`` saturates to the symmetric range of EW = C + 7 bits,
++-(2^(EW-1) - 1). ``L(a)`` is the position of the leading one of a positive
+a (L(1) = 0). Lane indices are taken modulo LANES. EF = C + 4 is the number
+of fraction bits of the normalized errors, and MF = 4.
+
+5.2 Mean removal
+----------------
+
+For each lane the error former forms the mean with MF fraction bits and the
+mean-removed sums.
+
+.. code-block:: text
+
+   mu[m]    = mean[m] >>> (n - MF)                      (W + MF + 1 bits)
+   c2[m]    = (mu[m] * mu[m])   << (n - 2*MF)
+   cp[m]    = (mu[m] * mu[m+1]) << (n - 2*MF)
+   pw[m]    = power[m] - c2[m]                         (signed)
+   lg[m]    = lag[m]   - c2[m]
+   pr[m]    = pair[m]  - cp[m]
+
+5.3 Pass 1
+----------
+
+Pass 1 sums over the lanes and forms the block figures.
+
+.. code-block:: text
+
+   P      = (sum of pw[m])   >>> LB
+   P_raw  = (sum of power[m]) >> LB
+   A_lag  = (sum of lg[m])   >>> LB
+   A_pair = (sum of pr[m])   >>> LB
+   A_mean = (sum of mean[m]) >>> LB
+   X      = cross_minus + cross_plus - 2 * (sum over m = 0..LANES-2 of cp[m])
+
+   norm(v) = sat(trunc(v, L(P) - EF))        (defined when P > 0)
+
+   nP = norm(P)    nL = norm(A_lag)    nR = norm(A_pair)    nX = norm(X)
+
+   D  = nP * nX - 2 * (LANES - 1) * nL * nR
+   b_freeze   = abs(D) < (((LANES - 1) * nP * nP) >> BFREEZE_SHIFT)
+   d_negative = D < 0
+
+D is the sensitivity of the bandwidth error to B, scaled by (LANES - 1) and
+2^(2*EF). When P <= 0 the block is frozen for low power and D is taken as 0.
+
+5.4 Qualifier
+-------------
+
+A block is frozen when any reason below holds. Each reason is reported in the
+verdict and counted. A frozen block changes no coefficient, step state or
+gear counter.
+
+==========  ====================================================================
+Reason      Test
+==========  ====================================================================
+disabled    the block's enable, sampled at its start, is clear
+aborted     the snapshot's aborted flag is set
+low power   P <= 0, or L(P) - n < LOW_POWER (signed)
+clipping    clip_count > CLIP_LIMIT
+degenerate  T - abs(Q) < (T >>> DEGEN_SHIFT) for (T, Q) = (sum of power[m],
+            sum of lag[m]) or (T, Q) = (sum of pw[m], sum of lg[m])
+coherent    for some lane, a = alt[m] is nonzero and
+            2*L(abs(a)) >= n + L(P_raw) - COH_SHIFT, or the spread
+            r = max(raw[m]) - min(raw[m]) is nonzero and
+            2*L(r) >= n + L(P_raw) - MEAN_SHIFT
+==========  ====================================================================
+
+In the coherent test raw[m] = mean[m] + ((K[m] << n) >>> KF) is the lane's
+mean sum with its offset correction added back, K taken from the active bank.
+When P_raw is zero the block is frozen for low power and the coherent test
+is false. The degenerate test catches DC and single tones at multiples of
+fs/(2*LANES). The coherent test catches such tones mixed with other signals:
+each lane then sees a DC (even multiples) or an alternating sequence (odd
+multiples) on top of its noise, which the lag test cannot separate. The
+leading-one comparison places the coherent threshold within a factor of four.
+
+The verdict (qualified, reasons, b_freeze, d_negative) is issued once per
+block, before the first error of pass 2.
+
+5.5 Pass 2
+----------
+
+Pass 2 forms the errors of lanes 0 to LANES-1 in order.
+
+.. code-block:: text
+
+   e_k = sat(trunc(mean[m] - A_mean, n - KF))
+   e_g = norm(pw[m] - P)
+   e_s = norm(pr[m] - pr[m-1])
+   a   = norm(lg[m] - A_lag)
+   e_b = sat(trunc(nP * a - nL * e_g, EF))
+
+The errors are streamed whether or not the block qualified, with ``last``
+set on lane LANES-1.
+
+5.6 Guard metric
+----------------
+
+The guard metric is the sum over the lanes of abs(e_k) + abs(e_g) + abs(e_s)
++ abs(e_b), held in EW + LB + 2 bits.
+
+6. Adaptation
+=============
+
+6.1 Direction of each update
+----------------------------
+
+Every update is computed from the active bank, which filtered the block's
+window. The direction of each field is given below.
+
+=====  =====================================  ================================
+Field  Direction dir                          Skipped when
+=====  =====================================  ================================
+K      +sign(e_k)                             e_k = 0
+G      -sign(e_g)                             e_g = 0
+S      -sign(e_s)                             e_s = 0
+B      -sign(e_b), negated when d_negative    e_b = 0 or b_freeze
+=====  =====================================  ================================
+
+A skipped field keeps its active value, and its step state is unchanged.
+
+6.2 Step state
+--------------
+
+Each coefficient has a step exponent q (5 bits), its last direction, a flag
+that the last direction is known, and a run count (3 bits). For a field that
+is not skipped, with QMIN, QMAX and UP_RUN from the current gear (an UP_RUN
+of 0 acts as 1):
+
+.. code-block:: text
+
+   if last unknown:            q' = q;                  run' = 0
+   else if dir != last:        q' = max(q - 1, QMIN);   run' = 0
+   else if run + 1 >= UP_RUN:  q' = min(q + 1, QMAX);   run' = 0
+   else:                       q' = q;                  run' = run + 1
+   last' = dir, known
+
+The increment uses q'. In sign mode it is 2^q' LSB. In magnitude mode it is
+2^x LSB with x = q' + L(abs(e)) - E_REF, limited to 0 to C - 2, where E_REF
+is 1 for K and 5 for G, S and B.
+
+6.3 New value
+-------------
+
+.. code-block:: text
+
+   v = c + dir * 2^x                       (c from the active bank, C + 2 bits)
+   if LEAK_SHIFT != 0:  v = v - sign(v) * (abs(v) >> LEAK_SHIFT)
+   c' = min(max(v, MIN), MAX)              (clamps in force)
+
+The adaptation engine writes all four fields of each lane into the shadow
+bank, skipped fields with their active value. A block that is frozen writes
+nothing. Enabling adaptation therefore discards shadow values that software
+wrote and did not commit.
+
+6.4 Gears
+---------
+
+The engine starts in acquisition. Each qualified block that is not reverted
+counts one update. When the count reaches ACQ_UPDATES in acquisition, the
+gear changes to tracking at the guard's decision, every q is set to the
+tracking gear's QINIT and every last direction becomes unknown. The next
+block start takes the tracking gear's BLOCK_LOG2.
+
+At reset, at a revert and when a commit lands, the engine returns to
+acquisition, clears the update count, sets every q to the acquisition QINIT
+and marks every last direction unknown. Reset uses the reset value of QINIT.
+
+7. Guard
+========
+
+The guard acts once per block, at the end of the sequence, and only on a
+qualified block. The bounds are those of the gear in use during the block.
+
+=================================  ==========================================
+Condition                          Action
+=================================  ==========================================
+metric <= GOOD_BOUND               good: last-good bank loaded from the active
+                                   bank, armed set, bad run cleared
+metric > REVERT_BOUND              bad run incremented (saturating at 15)
+otherwise                          bad run cleared
+armed and bad run >= REVERT_COUNT  revert (a REVERT_COUNT of 0 acts as 1)
+=================================  ==========================================
+
+A revert loads the shadow bank from the last-good bank, overriding the
+block's update, clears armed and the bad run, and returns the engine to
+acquisition (section 6.4). A qualified block that is not reverted requests a
+swap of its update. A revert also requests a swap.
+
+Armed is cleared at reset, at a revert and when a commit lands, so a revert
+needs a good block since the last of these. The last-good bank resets to the
+reset coefficients.
+
+8. Banks and ownership
+======================
+
+8.1 Banks
+---------
+
+The three banks are flops. The active bank feeds D3 and changes only at a
+swap point. The shadow bank is written by software (while software owns it)
+or by the adaptation engine and the guard. The last-good bank is written by
+the guard and by a commit. Every field of the three banks lies within the
+clamps in force at every clock.
+
+8.2 Swaps
+---------
+
+A swap is pending from an update, a revert or an accepted commit until the
+next swap point. At a swap point with a pending swap the active bank is
+loaded from the shadow bank. When the pending swap is a commit, at the same
+edge the clamps in force are loaded from the staged clamp registers, and the
+active, shadow and last-good banks are all loaded from the shadow bank
+saturated to those clamps. The engine then returns to acquisition and guard
+arming is cleared.
+
+8.3 Ownership
+-------------
+
+The engine owns the shadow bank while the current block began enabled, while
+a sequence of an enabled block runs, and while any swap is pending. Software
+writes to the shadow bank, commits and clamp writes made while the engine
+owns the shadow bank end with PSLVERR and have no effect. A software write to
+the shadow bank is saturated to the clamps in force. Staged clamps take force
+only at a commit.

@@ -1,0 +1,141 @@
+..
+   ============================================================================
+   design_review.rst : review findings and the tests that cover them
+   ============================================================================
+
+==========================
+Design review findings
+==========================
+
+1. Findings
+===========
+
+The architecture plan was reviewed for faults in ordinary operation, at
+limits, at errors and mode changes, and against its budgets. A second review
+of the plan worked four further cases. Every finding, its fix and the test or
+run that covers it are listed below. The severity is high where the fault
+corrupts data or stops calibration, and medium where it degrades a figure or
+needs an unusual sequence.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 26 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - R1
+     - B is not observable through the pair sums: S alone can equalize every
+       pair sum, after which a symmetric pair error is zero for any B.
+     - high
+     - B is driven by the lane's own lag product net of its gain part, with
+       the sign of the sensitivity D, and freezes when D is small.
+     - to be filled
+   * - R2
+     - Normalized errors without fraction bits give 0 or -1 for a 1% gain
+       error, so zero-sum errors ratchet every field one way.
+     - high
+     - Errors carry EF = C + 4 fraction bits, rounded toward zero and
+       saturated.
+     - to be filled
+   * - R3
+     - G with C - 2 fraction bits is eight times coarser than S and B and
+       leaves a single-tone spur 2.8 to 6.3 dB above the optimum.
+     - high
+     - G holds the deviation from unity with C + 1 fraction bits.
+     - to be filled
+   * - R4
+     - A step rule of +1 on the same sign and -1 on a change cycles
+       (q 2, 3, 2, 3) and random-walks under noise.
+     - high
+     - q falls on every sign change and rises only after UP_RUN same signs;
+       the tracking gear has a fixed step.
+     - to be filled
+   * - R5
+     - Commit then enable in one block overwrites the committed bank before
+       it runs, and disabling with an engine swap pending lets a half-written
+       software bank go live.
+     - high
+     - Enable is sampled at the block start and travels with the block;
+       shadow writes, commits and clamp writes are refused while the engine
+       owns the shadow or a swap is pending.
+     - to be filled
+   * - R6
+     - Tones at fs/16 and fs/8 of equal amplitude at 8 lanes cancel in the
+       raw lag sum, so the block qualifies and K and G run to their clamps.
+     - high
+     - The degenerate test also runs on the mean-removed sums.
+     - to be filled
+   * - R7
+     - Output saturation counted as clipping freezes adaptation for good when
+       the bank itself saturates the output.
+     - medium
+     - The clip count uses input overrange only.
+     - to be filled
+   * - R8
+     - From reset no block reaches the good bound for many blocks, so any
+       revert count below that reverts to the reset bank forever.
+     - high
+     - A revert is armed only by a good block since the last reset, revert
+       or commit.
+     - to be filled
+   * - R9
+     - One pair of guard bounds for both gears is either too tight for
+       acquisition or blind in tracking.
+     - medium
+     - Guard bounds are per gear.
+     - to be filled
+   * - R10
+     - The first bandwidth sign rule, R(L-1) - R(L+1), has the wrong sign at
+       16 lanes on noise over 0.02 to 0.08 fs, and never freezes on a tone.
+     - high
+     - Sign and freeze come from D, formed by cross-multiplication.
+     - to be filled
+   * - R11
+     - A ratio formed by the leading-one shift is off by a factor in [1, 2)
+       and leaves a G term in the bandwidth error.
+     - high
+     - The bandwidth error is formed by cross-multiplication of normalized
+       factors, so its sign is exact.
+     - to be filled
+   * - R12
+     - Leakage by (c - nominal) >> LEAK_SHIFT floors, so negative
+       coefficients creep up and the common mode drifts.
+     - medium
+     - Leakage by magnitude, c - sign(c) * (abs(c) >> LEAK_SHIFT).
+     - to be filled
+   * - R13
+     - Narrowing a clamp while software owns the shadow leaves the banks
+       outside the new clamps.
+     - medium
+     - New clamps take force at the next commit, which saturates the banks.
+     - to be filled
+   * - S1
+     - Noise plus a tone at fs/16 on 8 lanes gives lane powers from 1.0 to
+       1.2 with no mismatch, and the degenerate test does not trip, so G
+       moves by several percent.
+     - high
+     - A per-lane alternating-sign sum and the spread of the lane means with
+       K added back form a coherent test that freezes the block.
+     - to be filled
+   * - S2
+     - The bandwidth increment sign(eB) * sign(D) raises a B that is too
+       high, so the bandwidth loop is positive feedback.
+     - high
+     - The increment of B is -sign(eB) * sign(D).
+     - to be filled
+   * - S3
+     - For flat noise from 0 to 0.373 fs at 8 lanes D is zero, B freezes and
+       the residual spur misses the 3-tap optimum by about 5 dB.
+     - medium
+     - None yet; listed as a known issue.
+     - to be filled
+   * - S4
+     - Uncommitted software values in the shadow bank go live when
+       adaptation is enabled, if updates start from the shadow.
+     - medium
+     - Updates start from the active bank and write all four fields of every
+       lane; enabling discards uncommitted writes.
+     - to be filled

@@ -1,0 +1,240 @@
+// ============================================================================
+// chg_pkg.sv : configuration, formats and register map
+// ============================================================================
+
+package chg_pkg;
+
+  // ==========================================================================
+  // Configuration
+  // ==========================================================================
+
+  typedef struct packed {
+    int unsigned lanes;
+    int unsigned width;
+    int unsigned coef_w;
+  } chg_cfg_t;
+
+  // shipped builds
+  localparam chg_cfg_t CFG_DEFAULT   = '{lanes: 8,  width: 12, coef_w: 18};
+  localparam chg_cfg_t CFG_B2W8C14   = '{lanes: 2,  width: 8,  coef_w: 14};
+  localparam chg_cfg_t CFG_B4W14C20  = '{lanes: 4,  width: 14, coef_w: 20};
+  localparam chg_cfg_t CFG_B16W14C20 = '{lanes: 16, width: 14, coef_w: 20};
+  localparam chg_cfg_t CFG_B16W8C14  = '{lanes: 16, width: 8,  coef_w: 14};
+  localparam chg_cfg_t CFG_B2W14C20  = '{lanes: 2,  width: 14, coef_w: 20};
+
+  // build of the top when none is named (CHG_BUILD selects another)
+`ifdef CHG_BUILD
+  localparam chg_cfg_t CFG_SELECTED = `CHG_BUILD;
+`else
+  localparam chg_cfg_t CFG_SELECTED = CFG_DEFAULT;
+`endif
+
+  // ==========================================================================
+  // Fixed figures
+  // ==========================================================================
+
+  localparam int LATENCY        = 8;
+  localparam int GUARD_WORDS    = 128;
+  localparam int BLOCK_LOG2_MIN = 8;
+  localparam int BLOCK_LOG2_MAX = 24;
+  localparam int MEAN_FRAC      = 4;
+  localparam int COUNT_W        = 25;
+  localparam int Q_W            = 5;
+  localparam int RUN_W          = 3;
+  localparam int SHIFT_W        = 5;
+  localparam int BOUND_W        = 32;
+  localparam int REG_W          = 32;
+  localparam int APB_ADDR_W     = 12;
+  localparam int NUM_FIELDS     = 4;
+  localparam int NUM_REASONS    = 6;
+  localparam int NUM_CAUSES     = 9;
+  localparam int SNAP_DELAY     = 4;
+  localparam int SEQ_EXTRA      = 32;
+
+  // coefficient fields, in bank order
+  localparam int FIELD_K = 0;
+  localparam int FIELD_G = 1;
+  localparam int FIELD_S = 2;
+  localparam int FIELD_B = 3;
+
+  // freeze reasons, in status order
+  localparam int REASON_DISABLED   = 0;
+  localparam int REASON_ABORTED    = 1;
+  localparam int REASON_LOW_POWER  = 2;
+  localparam int REASON_CLIPPING   = 3;
+  localparam int REASON_DEGENERATE = 4;
+  localparam int REASON_COHERENT   = 5;
+
+  // interrupt causes, in status order
+  localparam int CAUSE_BLOCK_DONE  = 0;
+  localparam int CAUSE_SWAP        = 1;
+  localparam int CAUSE_COMMIT_DONE = 2;
+  localparam int CAUSE_GEAR_CHANGE = 3;
+  localparam int CAUSE_FREEZE      = 4;
+  localparam int CAUSE_REVERT      = 5;
+  localparam int CAUSE_OVERRANGE   = 6;
+  localparam int CAUSE_STREAM_GAP  = 7;
+  localparam int CAUSE_OUT_SAT     = 8;
+
+  // magnitude-mode reference exponents
+  localparam int E_REF_K   = 1;
+  localparam int E_REF_TAP = 5;
+
+  // ==========================================================================
+  // Derived widths
+  // ==========================================================================
+
+  function automatic int lane_bits(chg_cfg_t cfg);
+    return (cfg.lanes > 2) ? $clog2(cfg.lanes) : 1;
+  endfunction
+
+  function automatic int slot_w(chg_cfg_t cfg);
+    return (cfg.width > 8) ? 16 : 8;
+  endfunction
+
+  function automatic int k_frac(chg_cfg_t cfg);
+    return cfg.coef_w - cfg.width + 4;
+  endfunction
+
+  function automatic int tap_frac(chg_cfg_t cfg);
+    return cfg.coef_w + 1;
+  endfunction
+
+  function automatic int err_frac(chg_cfg_t cfg);
+    return cfg.coef_w + 4;
+  endfunction
+
+  function automatic int err_w(chg_cfg_t cfg);
+    return cfg.coef_w + 7;
+  endfunction
+
+  function automatic int acc_w(chg_cfg_t cfg);
+    return cfg.coef_w + cfg.width + 4;
+  endfunction
+
+  function automatic int mean_w(chg_cfg_t cfg);
+    return cfg.width + 25;
+  endfunction
+
+  function automatic int power_w(chg_cfg_t cfg);
+    return 2 * cfg.width + 23;
+  endfunction
+
+  function automatic int pair_w(chg_cfg_t cfg);
+    return 2 * cfg.width + 24;
+  endfunction
+
+  function automatic int cross_w(chg_cfg_t cfg);
+    return 2 * cfg.width + 24 + lane_bits(cfg);
+  endfunction
+
+  function automatic int mu_w(chg_cfg_t cfg);
+    return cfg.width + MEAN_FRAC + 1;
+  endfunction
+
+  function automatic int seq_len(chg_cfg_t cfg);
+    return 2 * cfg.lanes + SEQ_EXTRA;
+  endfunction
+
+  function automatic int metric_w(chg_cfg_t cfg);
+    return err_w(cfg) + lane_bits(cfg) + 2;
+  endfunction
+
+  // ==========================================================================
+  // Control settings from the register file
+  // ==========================================================================
+
+  typedef struct packed {
+    logic [Q_W-1:0] q_min;
+    logic [Q_W-1:0] q_max;
+    logic [Q_W-1:0] q_init;
+  } step_cfg_t;
+
+  typedef struct packed {
+    logic [SHIFT_W-1:0]                 block_log2;
+    logic [RUN_W-1:0]                   up_run;
+    logic [SHIFT_W-1:0]                 leak_shift;
+    step_cfg_t [NUM_FIELDS-1:0]         step;
+    logic [BOUND_W-1:0]                 good_bound;
+    logic [BOUND_W-1:0]                 revert_bound;
+  } gear_cfg_t;
+
+  typedef struct packed {
+    logic signed [5:0]    low_power;
+    logic [SHIFT_W-1:0]   degen_shift;
+    logic [SHIFT_W-1:0]   coh_shift;
+    logic [SHIFT_W-1:0]   mean_shift;
+    logic [SHIFT_W-1:0]   bfreeze_shift;
+    logic [COUNT_W-1:0]   clip_limit;
+    logic [3:0]           revert_count;
+    logic [15:0]          acq_updates;
+  } qual_cfg_t;
+
+  // ==========================================================================
+  // Register map (byte addresses)
+  // ==========================================================================
+
+  localparam logic [APB_ADDR_W-1:0] ADDR_ID          = 12'h000;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CONFIG      = 12'h004;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CTRL        = 12'h008;
+  localparam logic [APB_ADDR_W-1:0] ADDR_STATUS      = 12'h00C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_STATUS  = 12'h010;
+  localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_ENABLE  = 12'h014;
+  localparam logic [APB_ADDR_W-1:0] ADDR_OVR_STICKY  = 12'h018;
+  localparam logic [APB_ADDR_W-1:0] ADDR_VERDICT     = 12'h01C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_METRIC      = 12'h020;
+  localparam logic [APB_ADDR_W-1:0] ADDR_QUAL        = 12'h024;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CLIP_LIMIT  = 12'h028;
+  localparam logic [APB_ADDR_W-1:0] ADDR_GUARD       = 12'h02C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_GEAR_ACQ    = 12'h040;
+  localparam logic [APB_ADDR_W-1:0] ADDR_GEAR_TRK    = 12'h060;
+  localparam logic [APB_ADDR_W-1:0] ADDR_COUNTERS    = 12'h080;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CLAMP       = 12'h0C0;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CLAMP_FORCE = 12'h0E0;
+  localparam logic [APB_ADDR_W-1:0] ADDR_STAT_GLOBAL = 12'h100;
+  localparam logic [APB_ADDR_W-1:0] ADDR_STAT_LANE   = 12'h400;
+  localparam logic [APB_ADDR_W-1:0] ADDR_BANK_ACTIVE = 12'h800;
+  localparam logic [APB_ADDR_W-1:0] ADDR_BANK_SHADOW = 12'h900;
+  localparam logic [APB_ADDR_W-1:0] ADDR_BANK_GOOD   = 12'hA00;
+
+  localparam logic [REG_W-1:0] ID_VALUE = 32'h4348_4701;
+
+  localparam int NUM_COUNTERS = 12;
+
+  // ==========================================================================
+  // Reset values of the settings
+  // ==========================================================================
+
+  localparam step_cfg_t STEP_ACQ_RESET = '{q_min: 5'd0, q_max: 5'd10, q_init: 5'd6};
+  localparam step_cfg_t STEP_TRK_RESET = '{q_min: 5'd0, q_max: 5'd0, q_init: 5'd0};
+
+  localparam int ACQ_BLOCK_LOG2_RESET = 12;
+  localparam int TRK_BLOCK_LOG2_RESET = 16;
+  localparam int UP_RUN_RESET         = 3;
+  localparam int LEAK_SHIFT_RESET     = 0;
+
+  function automatic gear_cfg_t gear_reset(chg_cfg_t cfg, bit tracking);
+    gear_cfg_t gear;
+    gear.block_log2 = SHIFT_W'(tracking ? TRK_BLOCK_LOG2_RESET : ACQ_BLOCK_LOG2_RESET);
+    gear.up_run     = RUN_W'(UP_RUN_RESET);
+    gear.leak_shift = SHIFT_W'(LEAK_SHIFT_RESET);
+    for (int field = 0; field < NUM_FIELDS; field++) begin
+      gear.step[field] = tracking ? STEP_TRK_RESET : STEP_ACQ_RESET;
+    end
+    gear.good_bound   = BOUND_W'(cfg.lanes) << (err_frac(cfg) - 5);
+    gear.revert_bound = BOUND_W'(cfg.lanes) << (err_frac(cfg) - 2);
+    return gear;
+  endfunction
+
+  localparam qual_cfg_t QUAL_RESET = '{
+    low_power:     6'sd4,
+    degen_shift:   5'd6,
+    coh_shift:     5'd4,
+    mean_shift:    5'd2,
+    bfreeze_shift: 5'd6,
+    clip_limit:    25'd16,
+    revert_count:  4'd4,
+    acq_updates:   16'd64
+  };
+
+endpackage
