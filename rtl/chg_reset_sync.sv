@@ -25,27 +25,35 @@ module chg_reset_sync (
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  // reference count of edges since the reset input rose
+  // The checks start once the reset input has been asserted, because before
+  // that the flops hold no defined value.
+  logic       check_reset_seen;
   logic [1:0] check_edges;
+  logic       check_off;
+
+  assign check_off = !rst_n_async || check_reset_seen !== 1'b1;
 
   always_ff @(posedge clk or negedge rst_n_async) begin
     if (!rst_n_async) begin
-      check_edges <= '0;
+      check_reset_seen <= 1'b1;
+      check_edges      <= '0;
     end else if (check_edges != 2'd2) begin
       check_edges <= check_edges + 2'd1;
     end
   end
 
   a_first_stage :
-  assert property (@(posedge clk) release_stage == (check_edges != 2'd0))
+  assert property (@(posedge clk) disable iff (check_off) release_stage == (check_edges != 2'd0))
   else $error("chg_reset_sync: first stage does not follow the reset input");
 
   // rst_n_sync clears registers asynchronously, so it is compared outside
   // the clocked checks, once every signal has settled.
   always_comb begin
-    a_release_at_second_edge :
-    assert final (rst_n_sync == (check_edges == 2'd2))
-    else $error("chg_reset_sync: release not at the second edge");
+    if (!check_off) begin
+      a_release_at_second_edge :
+      assert final (rst_n_sync == (check_edges == 2'd2))
+      else $error("chg_reset_sync: release not at the second edge");
+    end
   end
 `endif
 
