@@ -1,0 +1,377 @@
+// ============================================================================
+// chg_stats.sv : window statistics accumulators and snapshot
+// ============================================================================
+
+module chg_stats #(
+    parameter chg_pkg::chg_cfg_t CFG        = chg_pkg::CFG_DEFAULT,
+    parameter type               out_t      = logic,
+    parameter type               snap_t     = logic,
+    parameter type               blk_info_t = logic
+) (
+    input  logic      clk,
+    input  logic      rst_n,
+    input  out_t      out,
+    input  blk_info_t blk_info,
+    output snap_t     snap,
+    output logic      snap_valid  // a new snapshot was loaded at the last edge
+);
+
+  import chg_pkg::*;
+
+  localparam int LANES = CFG.lanes;
+  localparam int W = CFG.width;
+  localparam int MEAN_W = mean_w(CFG);
+  localparam int POWER_W = power_w(CFG);
+  localparam int PAIR_W = pair_w(CFG);
+  localparam int CROSS_W = cross_w(CFG);
+  localparam int PRODUCT_W = 2 * W;
+  localparam int CROSS_TERMS = LANES - 1;
+
+  // Cross products are summed in groups of four, and the groups only in the
+  // snapshot stage, so no stage adds more than five operands.
+  localparam int GROUP_LOG2 = 2;
+  localparam int GROUPS = ((CROSS_TERMS - 1) >> GROUP_LOG2) + 1;
+
+  typedef logic signed [W-1:0] sample_t;
+  typedef logic signed [PRODUCT_W-1:0] product_t;
+  typedef logic signed [W:0] alt_t;
+
+  // ==========================================================================
+  // Word k held beside word k+1
+  // ==========================================================================
+
+  sample_t next_y[LANES];
+  sample_t prev_y[LANES];
+  logic    prev_acc;
+  logic    prev_valid;
+  logic    prev_clip;
+  logic    prev_sat;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      next_y[lane] = out.y[lane];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    prev_y <= next_y;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prev_acc   <= 1'b0;
+      prev_valid <= 1'b0;
+      prev_clip  <= 1'b0;
+      prev_sat   <= 1'b0;
+    end else begin
+      prev_acc   <= out.acc;
+      prev_valid <= out.valid;
+      prev_clip  <= |out.ovr;
+      prev_sat   <= |out.sat;
+    end
+  end
+
+  // ==========================================================================
+  // Product stage
+  // ==========================================================================
+
+  sample_t  pair_right [      LANES];
+  sample_t  term_y     [      LANES];
+  alt_t     term_alt   [      LANES];
+  product_t term_power [      LANES];
+  product_t term_pair  [      LANES];
+  product_t term_lag   [      LANES];
+  product_t term_minus [CROSS_TERMS];
+  product_t term_plus  [CROSS_TERMS];
+  logic     term_acc;
+  logic     term_last;
+  logic     term_abort;
+  logic     term_clip;
+  logic     term_sat;
+  logic     window_odd;
+
+  // the last lane pairs with lane 0 of the next word
+  always_comb begin
+    for (int lane = 0; lane < LANES - 1; lane++) begin
+      pair_right[lane] = prev_y[lane+1];
+    end
+    pair_right[LANES-1] = next_y[0];
+  end
+
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      term_y[lane]     <= prev_y[lane];
+      term_alt[lane]   <= window_odd ? -alt_t'(prev_y[lane]) : alt_t'(prev_y[lane]);
+      term_power[lane] <= prev_y[lane] * prev_y[lane];
+      term_pair[lane]  <= prev_y[lane] * pair_right[lane];
+      term_lag[lane]   <= prev_y[lane] * next_y[lane];
+    end
+    for (int lane = 0; lane < CROSS_TERMS; lane++) begin
+      term_minus[lane] <= prev_y[lane+1] * next_y[lane];
+      term_plus[lane]  <= prev_y[lane] * next_y[lane+1];
+    end
+  end
+
+  // The window is preceded by guard words, so its first word is even.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_odd <= 1'b0;
+      term_acc   <= 1'b0;
+      term_last  <= 1'b0;
+      term_abort <= 1'b0;
+      term_clip  <= 1'b0;
+      term_sat   <= 1'b0;
+    end else begin
+      window_odd <= prev_acc && !window_odd;
+      term_acc   <= prev_acc;
+      term_last  <= prev_acc && !out.acc;
+      term_abort <= !prev_valid || !out.valid;
+      term_clip  <= prev_clip;
+      term_sat   <= prev_sat;
+    end
+  end
+
+  // ==========================================================================
+  // Accumulate stage
+  // ==========================================================================
+
+  logic signed [ MEAN_W-1:0] mean_sum    [ LANES];
+  logic        [POWER_W-1:0] power_sum   [ LANES];
+  logic signed [ PAIR_W-1:0] pair_sum    [ LANES];
+  logic signed [ PAIR_W-1:0] lag_sum     [ LANES];
+  logic signed [ MEAN_W-1:0] alt_sum     [ LANES];
+  logic signed [CROSS_W-1:0] minus_sum   [GROUPS];
+  logic signed [CROSS_W-1:0] plus_sum    [GROUPS];
+  logic signed [CROSS_W-1:0] minus_next  [GROUPS];
+  logic signed [CROSS_W-1:0] plus_next   [GROUPS];
+  logic        [COUNT_W-1:0] clip_sum;
+  logic        [COUNT_W-1:0] sat_sum;
+  logic                      aborted;
+  logic                      window_done;
+  blk_info_t                 window_info;
+
+  always_comb begin
+    minus_next = minus_sum;
+    plus_next  = plus_sum;
+    for (int term = 0; term < CROSS_TERMS; term++) begin
+      minus_next[term>>GROUP_LOG2] += CROSS_W'(term_minus[term]);
+      plus_next[term>>GROUP_LOG2] += CROSS_W'(term_plus[term]);
+    end
+  end
+
+  // cleared on the snapshot edge, which never carries a window word
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        mean_sum[lane]  <= '0;
+        power_sum[lane] <= '0;
+        pair_sum[lane]  <= '0;
+        lag_sum[lane]   <= '0;
+        alt_sum[lane]   <= '0;
+      end
+      for (int group = 0; group < GROUPS; group++) begin
+        minus_sum[group] <= '0;
+        plus_sum[group]  <= '0;
+      end
+      clip_sum <= '0;
+      sat_sum  <= '0;
+      aborted  <= 1'b0;
+    end else if (window_done) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        mean_sum[lane]  <= '0;
+        power_sum[lane] <= '0;
+        pair_sum[lane]  <= '0;
+        lag_sum[lane]   <= '0;
+        alt_sum[lane]   <= '0;
+      end
+      for (int group = 0; group < GROUPS; group++) begin
+        minus_sum[group] <= '0;
+        plus_sum[group]  <= '0;
+      end
+      clip_sum <= '0;
+      sat_sum  <= '0;
+      aborted  <= 1'b0;
+    end else if (term_acc) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        mean_sum[lane]  <= mean_sum[lane] + MEAN_W'(term_y[lane]);
+        power_sum[lane] <= power_sum[lane] + POWER_W'($unsigned(term_power[lane]));
+        pair_sum[lane]  <= pair_sum[lane] + PAIR_W'(term_pair[lane]);
+        lag_sum[lane]   <= lag_sum[lane] + PAIR_W'(term_lag[lane]);
+        alt_sum[lane]   <= alt_sum[lane] + MEAN_W'(term_alt[lane]);
+      end
+      minus_sum <= minus_next;
+      plus_sum  <= plus_next;
+      clip_sum  <= clip_sum + COUNT_W'(term_clip);
+      sat_sum   <= sat_sum + COUNT_W'(term_sat);
+      aborted   <= aborted || term_abort;
+    end
+  end
+
+  // block attributes of the window, taken with its first word
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_done <= 1'b0;
+      window_info <= '0;
+    end else begin
+      window_done <= term_acc && term_last;
+      if (out.blk_start) begin
+        window_info <= blk_info;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Snapshot
+  // ==========================================================================
+
+  logic signed [CROSS_W-1:0] minus_total;
+  logic signed [CROSS_W-1:0] plus_total;
+
+  always_comb begin
+    minus_total = '0;
+    plus_total  = '0;
+    for (int group = 0; group < GROUPS; group++) begin
+      minus_total += minus_sum[group];
+      plus_total += plus_sum[group];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snap       <= '0;
+      snap_valid <= 1'b0;
+    end else begin
+      snap_valid <= window_done;
+      if (window_done) begin
+        for (int lane = 0; lane < LANES; lane++) begin
+          snap.mean[lane]  <= mean_sum[lane];
+          snap.power[lane] <= power_sum[lane];
+          snap.pair[lane]  <= pair_sum[lane];
+          snap.lag[lane]   <= lag_sum[lane];
+          snap.alt[lane]   <= alt_sum[lane];
+        end
+        snap.cross_minus <= minus_total;
+        snap.cross_plus  <= plus_total;
+        snap.clip_count  <= clip_sum;
+        snap.sat_count   <= sat_sum;
+        snap.aborted     <= aborted;
+        snap.info        <= window_info;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  // The Verilator lint takes a reset named in disable iff as a synchronous use
+  // of it, so the checks are disabled through a copy.
+  logic check_off;
+
+  assign check_off = !rst_n;
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (check_off);
+
+  localparam int CHECK_W = 64;
+  localparam logic [COUNT_W:0] CHECK_WINDOW_MAX = (COUNT_W + 1)'(1 << BLOCK_LOG2_MAX);
+
+  // consecutive window words on the output
+  logic [COUNT_W:0] check_length;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_length <= '0;
+    end else if (!out.acc) begin
+      check_length <= '0;
+    end else if (check_length <= CHECK_WINDOW_MAX) begin
+      check_length <= check_length + 1'b1;
+    end
+  end
+
+  // Every sum is formed again in 64 bits, and each must still fit its
+  // accumulator after the add.
+  function automatic logic fits(logic signed [CHECK_W-1:0] value, int width);
+    logic signed [CHECK_W-1:0] upper;
+    upper = value >>> (width - 1);
+    return (upper == CHECK_W'(0)) || (upper == -CHECK_W'(1));
+  endfunction
+
+  logic check_fit;
+  logic check_clear;
+
+  always_comb begin
+    logic signed [CHECK_W-1:0] term_wide;
+    logic signed [CHECK_W-1:0] mean_wide;
+    logic signed [CHECK_W-1:0] alt_wide;
+    logic signed [CHECK_W-1:0] power_wide;
+    logic signed [CHECK_W-1:0] pair_wide;
+    logic signed [CHECK_W-1:0] lag_wide;
+    logic signed [CHECK_W-1:0] minus_wide [GROUPS];
+    logic signed [CHECK_W-1:0] plus_wide  [GROUPS];
+    check_fit   = 1'b1;
+    check_clear = (clip_sum == '0) && (sat_sum == '0) && !aborted;
+    for (int lane = 0; lane < LANES; lane++) begin
+      term_wide  = CHECK_W'(term_y[lane]);
+      mean_wide  = CHECK_W'(mean_sum[lane]) + term_wide;
+      alt_wide   = CHECK_W'(alt_sum[lane]) + CHECK_W'(term_alt[lane]);
+      power_wide = CHECK_W'(power_sum[lane]) + CHECK_W'(term_power[lane]);
+      pair_wide  = CHECK_W'(pair_sum[lane]) + CHECK_W'(term_pair[lane]);
+      lag_wide   = CHECK_W'(lag_sum[lane]) + CHECK_W'(term_lag[lane]);
+      check_fit &= fits(mean_wide, MEAN_W) && fits(alt_wide, MEAN_W);
+      check_fit &= fits(power_wide, POWER_W + 1) && !power_wide[CHECK_W-1];
+      check_fit &= fits(pair_wide, PAIR_W) && fits(lag_wide, PAIR_W);
+      check_clear &= (mean_sum[lane] == '0) && (power_sum[lane] == '0) && (alt_sum[lane] == '0);
+      check_clear &= (pair_sum[lane] == '0) && (lag_sum[lane] == '0);
+    end
+    for (int group = 0; group < GROUPS; group++) begin
+      minus_wide[group] = CHECK_W'(minus_sum[group]);
+      plus_wide[group]  = CHECK_W'(plus_sum[group]);
+      check_clear &= (minus_sum[group] == '0) && (plus_sum[group] == '0);
+    end
+    for (int term = 0; term < CROSS_TERMS; term++) begin
+      minus_wide[term>>GROUP_LOG2] += CHECK_W'(term_minus[term]);
+      plus_wide[term>>GROUP_LOG2] += CHECK_W'(term_plus[term]);
+    end
+    for (int group = 0; group < GROUPS; group++) begin
+      check_fit &= fits(minus_wide[group], CROSS_W) && fits(plus_wide[group], CROSS_W);
+    end
+  end
+
+  a_window_length :
+  assert property (check_length <= CHECK_WINDOW_MAX)
+  else $error("chg_stats: window longer than 2^24 words");
+
+  a_no_overflow :
+  assert property (term_acc |-> check_fit)
+  else $error("chg_stats: accumulator overflow");
+
+  a_snapshot_after_window :
+  assert property (snap_valid |-> $past(out.acc, 4) && !$past(out.acc, 3))
+  else $error("chg_stats: snapshot without a window end");
+
+  a_snapshot_at_window_end :
+  assert property ($fell(out.acc) |-> ##3 snap_valid)
+  else $error("chg_stats: window end without a snapshot");
+
+  a_snapshot_held :
+  assert property (!$stable(snap) |-> snap_valid)
+  else $error("chg_stats: snapshot changed between windows");
+
+  a_cleared_after_snapshot :
+  assert property (snap_valid |-> check_clear)
+  else $error("chg_stats: accumulators not cleared at the snapshot");
+
+  a_no_word_at_snapshot :
+  assert property (window_done |-> !term_acc)
+  else $error("chg_stats: window word accumulated on the snapshot edge");
+
+  a_window_starts_even :
+  assert property (out.blk_start |-> !window_odd && !prev_acc)
+  else $error("chg_stats: window started inside another window");
+`endif
+
+endmodule
