@@ -1,0 +1,643 @@
+// ============================================================================
+// chg_adapt.sv : step state, gears and shadow bank updates
+// ============================================================================
+
+module chg_adapt #(
+    parameter chg_pkg::chg_cfg_t CFG        = chg_pkg::CFG_DEFAULT,
+    parameter type               verdict_t  = logic,
+    parameter type               err_t      = logic,
+    parameter type               bank_t     = logic,
+    parameter type               clamp_t    = logic,
+    parameter type               lane_wr_t  = logic,
+    parameter type               decision_t = logic
+) (
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  verdict_t                  verdict,
+    input  err_t                      err,
+    input  bank_t                     active,
+    input  clamp_t                    clamp_force,
+    input  chg_pkg::gear_cfg_t [ 1:0] gear_cfg,
+    input  logic                      magnitude,
+    input  logic               [15:0] acq_updates,
+    input  decision_t                 decision,
+    input  logic                      commit_done,
+    output lane_wr_t                  eng_wr,
+    output logic                      done,         // every lane of the block handled
+    output logic                      gear,         // 0 acquisition, 1 tracking
+    output logic                      gear_change
+);
+
+  localparam int LANES = CFG.lanes;
+  localparam int FIELDS = chg_pkg::NUM_FIELDS;
+  localparam int COEF_W = CFG.coef_w;
+  localparam int ERR_W = chg_pkg::err_w(CFG);
+  localparam int LANE_W = chg_pkg::lane_bits(CFG);
+  localparam int Q_W = chg_pkg::Q_W;
+  localparam int RUN_W = chg_pkg::RUN_W;
+  localparam int COUNT_W = 16;
+  localparam int VALUE_W = COEF_W + 2;
+  localparam int POS_W = $clog2(ERR_W);
+  localparam int EXP_MAX = COEF_W - 2;
+  localparam int EXP_W = $clog2(EXP_MAX + 1);
+  localparam int RAW_EXP_W = ((Q_W > POS_W) ? Q_W : POS_W) + 2;
+  localparam int WR_DELAY = 5;  // err cycle to eng_wr cycle
+
+  localparam logic GEAR_ACQ = 1'b0;
+  localparam logic GEAR_TRK = 1'b1;
+  localparam logic [Q_W-1:0] Q_RESET = chg_pkg::STEP_ACQ_RESET.q_init;
+  localparam logic [RUN_W:0] RUN_ONE = (RUN_W + 1)'(1);
+
+  typedef logic signed [ERR_W-1:0] error_t;
+  typedef logic signed [COEF_W-1:0] coef_t;
+  typedef logic signed [VALUE_W-1:0] value_t;
+  typedef logic signed [RAW_EXP_W-1:0] raw_exp_t;
+
+  function automatic raw_exp_t e_ref(int field);
+    return raw_exp_t'((field == chg_pkg::FIELD_K) ? chg_pkg::E_REF_K : chg_pkg::E_REF_TAP);
+  endfunction
+
+  // fields that only other units use
+  logic unused_fields;
+
+  assign unused_fields = ^{verdict.reasons, decision.good, decision.metric};
+
+  // ==========================================================================
+  // Verdict of the block in sequence
+  // ==========================================================================
+
+  logic block_qualified;
+  logic block_b_freeze;
+  logic block_d_negative;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      block_qualified  <= 1'b0;
+      block_b_freeze   <= 1'b0;
+      block_d_negative <= 1'b0;
+    end else if (verdict.valid) begin
+      block_qualified  <= verdict.qualified;
+      block_b_freeze   <= verdict.b_freeze;
+      block_d_negative <= verdict.d_negative;
+    end
+  end
+
+  // ==========================================================================
+  // Gear and update count
+  // ==========================================================================
+
+  logic               counted;
+  logic               restart;
+  logic               promote;
+  logic               gear_next;
+  logic [COUNT_W-1:0] update_count;
+  logic [COUNT_W-1:0] count_next;
+
+  assign counted    = decision.valid && decision.qualified && !decision.revert;
+  assign count_next = (&update_count) ? update_count : update_count + COUNT_W'(1);
+  assign restart    = (decision.valid && decision.revert) || commit_done;
+  assign promote    = counted && (gear == GEAR_ACQ) && (count_next >= acq_updates);
+
+  always_comb begin
+    gear_next = gear;
+    if (restart) begin
+      gear_next = GEAR_ACQ;
+    end else if (promote) begin
+      gear_next = GEAR_TRK;
+    end
+  end
+
+  assign gear_change = (gear_next != gear);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gear         <= GEAR_ACQ;
+      update_count <= '0;
+    end else begin
+      gear <= gear_next;
+      if (restart) begin
+        update_count <= '0;
+      end else if (counted) begin
+        update_count <= count_next;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Direction and step rule
+  // ==========================================================================
+
+  logic [RUN_W-1:0] up_run_cfg;
+  logic [RUN_W:0] up_run;
+  logic [Q_W-1:0] q_min[FIELDS];
+  logic [Q_W-1:0] q_max[FIELDS];
+
+  assign up_run_cfg = gear_cfg[gear].up_run;
+  assign up_run     = (up_run_cfg == '0) ? RUN_ONE : {1'b0, up_run_cfg};
+
+  for (genvar field = 0; field < FIELDS; field++) begin : g_bounds
+    assign q_min[field] = gear_cfg[gear].step[field].q_min;
+    assign q_max[field] = gear_cfg[gear].step[field].q_max;
+  end
+
+  // step state, one entry per lane and field
+  logic   [LANES-1:0][FIELDS-1:0][  Q_W-1:0] step_q;
+  logic   [LANES-1:0][FIELDS-1:0]            step_down;
+  logic   [LANES-1:0][FIELDS-1:0]            step_known;
+  logic   [LANES-1:0][FIELDS-1:0][RUN_W-1:0] step_run;
+
+  error_t                                    error_in   [FIELDS];
+  logic                                      error_neg  [FIELDS];
+  logic   [ERR_W-1:0]                        error_size [FIELDS];
+  logic                                      move_down  [FIELDS];
+  logic                                      skip       [FIELDS];
+  logic                                      update     [FIELDS];
+  logic   [  Q_W-1:0]                        q_old      [FIELDS];
+  logic   [  Q_W-1:0]                        q_new      [FIELDS];
+  logic                                      last_down  [FIELDS];
+  logic                                      last_known [FIELDS];
+  logic   [  RUN_W:0]                        run_inc    [FIELDS];
+  logic                                      lower      [FIELDS];
+  logic                                      raise      [FIELDS];
+  logic   [RUN_W-1:0]                        run_new    [FIELDS];
+
+  assign error_in[chg_pkg::FIELD_K] = err.e_k;
+  assign error_in[chg_pkg::FIELD_G] = err.e_g;
+  assign error_in[chg_pkg::FIELD_S] = err.e_s;
+  assign error_in[chg_pkg::FIELD_B] = err.e_b;
+
+  always_comb begin
+    for (int field = 0; field < FIELDS; field++) begin
+      error_neg[field]  = error_in[field][ERR_W-1];
+      error_size[field] = error_neg[field] ? ERR_W'(-error_in[field]) : ERR_W'(error_in[field]);
+
+      // K follows the error, the taps oppose it
+      if (field == chg_pkg::FIELD_K) begin
+        move_down[field] = error_neg[field];
+      end else if (field == chg_pkg::FIELD_B) begin
+        move_down[field] = !error_neg[field] ^ block_d_negative;
+      end else begin
+        move_down[field] = !error_neg[field];
+      end
+
+      skip[field] = (error_in[field] == '0) || ((field == chg_pkg::FIELD_B) && block_b_freeze);
+      update[field] = err.valid && block_qualified && !skip[field];
+
+      q_old[field] = step_q[err.lane][field];
+      last_down[field] = step_down[err.lane][field];
+      last_known[field] = step_known[err.lane][field];
+      run_inc[field] = {1'b0, step_run[err.lane][field]} + RUN_ONE;
+
+      lower[field] = last_known[field] && (move_down[field] != last_down[field]);
+      raise[field] = last_known[field] && (move_down[field] == last_down[field])
+          && (run_inc[field] >= up_run);
+
+      if (lower[field]) begin
+        q_new[field] = (q_old[field] > q_min[field]) ? q_old[field] - Q_W'(1) : q_min[field];
+      end else if (raise[field]) begin
+        q_new[field] = (q_old[field] < q_max[field]) ? q_old[field] + Q_W'(1) : q_max[field];
+      end else begin
+        q_new[field] = q_old[field];
+      end
+
+      if (last_known[field] && !lower[field] && !raise[field]) begin
+        run_new[field] = run_inc[field][RUN_W-1:0];
+      end else begin
+        run_new[field] = '0;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Step state
+  // ==========================================================================
+
+  // A restart or gear change takes priority over a lane update. The two
+  // cannot meet, because decisions and commits land outside the error stream.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        for (int field = 0; field < FIELDS; field++) begin
+          step_q[lane][field]     <= Q_RESET;
+          step_down[lane][field]  <= 1'b0;
+          step_known[lane][field] <= 1'b0;
+          step_run[lane][field]   <= '0;
+        end
+      end
+    end else if (restart || promote) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        for (int field = 0; field < FIELDS; field++) begin
+          step_q[lane][field] <= restart ? gear_cfg[GEAR_ACQ].step[field].q_init :
+              gear_cfg[GEAR_TRK].step[field].q_init;
+          step_known[lane][field] <= 1'b0;
+          step_run[lane][field] <= '0;
+        end
+      end
+    end else begin
+      for (int field = 0; field < FIELDS; field++) begin
+        if (update[field]) begin
+          step_q[err.lane][field]     <= q_new[field];
+          step_down[err.lane][field]  <= move_down[field];
+          step_known[err.lane][field] <= 1'b1;
+          step_run[err.lane][field]   <= run_new[field];
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Stage 1 registers
+  // ==========================================================================
+
+  logic              s1_valid;
+  logic              s1_write;
+  logic              s1_last;
+  logic [LANE_W-1:0] s1_lane;
+  logic              s1_skip  [FIELDS];
+  logic              s1_down  [FIELDS];
+  logic [   Q_W-1:0] s1_q     [FIELDS];
+  logic [ ERR_W-1:0] s1_size  [FIELDS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid <= 1'b0;
+      s1_write <= 1'b0;
+      s1_last  <= 1'b0;
+    end else begin
+      s1_valid <= err.valid;
+      s1_write <= err.valid && block_qualified;
+      s1_last  <= err.valid && err.last;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s1_lane <= err.lane;
+    for (int field = 0; field < FIELDS; field++) begin
+      s1_skip[field] <= skip[field];
+      s1_down[field] <= move_down[field];
+      s1_q[field]    <= q_new[field];
+      s1_size[field] <= error_size[field];
+    end
+  end
+
+  // ==========================================================================
+  // Increment exponent (stage 2)
+  // ==========================================================================
+
+  logic                 lead_found   [FIELDS];
+  logic     [POS_W-1:0] lead_position[FIELDS];
+  raw_exp_t             raw_exp      [FIELDS];
+  logic     [EXP_W-1:0] step_exp     [FIELDS];
+  coef_t                active_coef  [FIELDS];
+
+  for (genvar field = 0; field < FIELDS; field++) begin : g_lead
+    chg_lead_one #(
+        .WIDTH(ERR_W)
+    ) u_lead_one (
+        .value   (s1_size[field]),
+        .found   (lead_found[field]),
+        .position(lead_position[field])
+    );
+  end
+
+  always_comb begin
+    for (int field = 0; field < FIELDS; field++) begin
+      if (magnitude) begin
+        raw_exp[field] = raw_exp_t'(s1_q[field]) + raw_exp_t'(lead_position[field]) - e_ref(field);
+      end else begin
+        raw_exp[field] = raw_exp_t'(s1_q[field]);
+      end
+
+      if (raw_exp[field] < 0) begin
+        step_exp[field] = '0;
+      end else if (raw_exp[field] > raw_exp_t'(EXP_MAX)) begin
+        step_exp[field] = EXP_W'(EXP_MAX);
+      end else begin
+        step_exp[field] = EXP_W'(raw_exp[field]);
+      end
+    end
+  end
+
+  assign active_coef[chg_pkg::FIELD_K] = active[s1_lane].k;
+  assign active_coef[chg_pkg::FIELD_G] = active[s1_lane].g;
+  assign active_coef[chg_pkg::FIELD_S] = active[s1_lane].s;
+  assign active_coef[chg_pkg::FIELD_B] = active[s1_lane].b;
+
+  logic               s2_valid;
+  logic               s2_write;
+  logic               s2_last;
+  logic  [LANE_W-1:0] s2_lane;
+  logic               s2_skip  [FIELDS];
+  logic               s2_down  [FIELDS];
+  logic  [ EXP_W-1:0] s2_exp   [FIELDS];
+  coef_t              s2_coef  [FIELDS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s2_valid <= 1'b0;
+      s2_write <= 1'b0;
+      s2_last  <= 1'b0;
+    end else begin
+      s2_valid <= s1_valid;
+      s2_write <= s1_write;
+      s2_last  <= s1_last;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s2_lane <= s1_lane;
+    for (int field = 0; field < FIELDS; field++) begin
+      s2_skip[field] <= s1_skip[field];
+      s2_down[field] <= s1_down[field];
+      s2_exp[field]  <= step_exp[field];
+      s2_coef[field] <= active_coef[field];
+    end
+  end
+
+  // ==========================================================================
+  // New value (stage 3)
+  // ==========================================================================
+
+  value_t step_size[FIELDS];
+  value_t base     [FIELDS];
+
+  always_comb begin
+    for (int field = 0; field < FIELDS; field++) begin
+      step_size[field] = value_t'(1) << s2_exp[field];
+      base[field]      = value_t'(s2_coef[field]);
+    end
+  end
+
+  logic                s3_valid;
+  logic                s3_write;
+  logic                s3_last;
+  logic   [LANE_W-1:0] s3_lane;
+  logic                s3_skip  [FIELDS];
+  value_t              s3_value [FIELDS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s3_valid <= 1'b0;
+      s3_write <= 1'b0;
+      s3_last  <= 1'b0;
+    end else begin
+      s3_valid <= s2_valid;
+      s3_write <= s2_write;
+      s3_last  <= s2_last;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s3_lane <= s2_lane;
+    for (int field = 0; field < FIELDS; field++) begin
+      s3_skip[field] <= s2_skip[field];
+      if (s2_skip[field]) begin
+        s3_value[field] <= base[field];
+      end else if (s2_down[field]) begin
+        s3_value[field] <= base[field] - step_size[field];
+      end else begin
+        s3_value[field] <= base[field] + step_size[field];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Leakage (stage 4)
+  // ==========================================================================
+
+  logic   [chg_pkg::SHIFT_W-1:0] leak_shift;
+  logic   [         VALUE_W-1:0] value_size [FIELDS];
+  logic   [         VALUE_W-1:0] leak       [FIELDS];
+  value_t                        leaked     [FIELDS];
+
+  assign leak_shift = gear_cfg[gear].leak_shift;
+
+  // Leakage is taken from the magnitude to round it toward zero. An arithmetic
+  // shift would pull small negative values up by one every block.
+  always_comb begin
+    for (int field = 0; field < FIELDS; field++) begin
+      value_size[field] = s3_value[field][VALUE_W-1] ? VALUE_W'(-s3_value[field]) :
+          VALUE_W'(s3_value[field]);
+      leak[field] = value_size[field] >> leak_shift;
+
+      if (s3_skip[field] || (leak_shift == '0)) begin
+        leaked[field] = s3_value[field];
+      end else if (s3_value[field][VALUE_W-1]) begin
+        leaked[field] = s3_value[field] + value_t'(leak[field]);
+      end else begin
+        leaked[field] = s3_value[field] - value_t'(leak[field]);
+      end
+    end
+  end
+
+  logic                s4_valid;
+  logic                s4_write;
+  logic                s4_last;
+  logic   [LANE_W-1:0] s4_lane;
+  logic                s4_skip  [FIELDS];
+  value_t              s4_value [FIELDS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s4_valid <= 1'b0;
+      s4_write <= 1'b0;
+      s4_last  <= 1'b0;
+    end else begin
+      s4_valid <= s3_valid;
+      s4_write <= s3_write;
+      s4_last  <= s3_last;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s4_lane <= s3_lane;
+    for (int field = 0; field < FIELDS; field++) begin
+      s4_skip[field]  <= s3_skip[field];
+      s4_value[field] <= leaked[field];
+    end
+  end
+
+  // ==========================================================================
+  // Clamps and shadow write (stage 5)
+  // ==========================================================================
+
+  value_t clamp_min[FIELDS];
+  value_t clamp_max[FIELDS];
+  coef_t  result   [FIELDS];
+
+  always_comb begin
+    for (int field = 0; field < FIELDS; field++) begin
+      clamp_min[field] = value_t'(coef_t'(clamp_force[field].min));
+      clamp_max[field] = value_t'(coef_t'(clamp_force[field].max));
+
+      // a skipped field passes the active value unchanged
+      if (s4_skip[field]) begin
+        result[field] = coef_t'(s4_value[field]);
+      end else if (s4_value[field] > clamp_max[field] || clamp_min[field] > clamp_max[field]) begin
+        result[field] = coef_t'(clamp_max[field]);
+      end else if (s4_value[field] < clamp_min[field]) begin
+        result[field] = coef_t'(clamp_min[field]);
+      end else begin
+        result[field] = coef_t'(s4_value[field]);
+      end
+    end
+  end
+
+  logic wr_last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eng_wr  <= '0;
+      wr_last <= 1'b0;
+      done    <= 1'b0;
+    end else begin
+      eng_wr.valid  <= s4_valid && s4_write;
+      eng_wr.lane   <= s4_lane;
+      eng_wr.coef.k <= result[chg_pkg::FIELD_K];
+      eng_wr.coef.g <= result[chg_pkg::FIELD_G];
+      eng_wr.coef.s <= result[chg_pkg::FIELD_S];
+      eng_wr.coef.b <= result[chg_pkg::FIELD_B];
+      wr_last       <= s4_valid && s4_last;
+      done          <= wr_last;
+    end
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  logic check_off;
+
+  assign check_off = !rst_n;
+
+  logic busy;
+
+  assign busy = s1_valid || s2_valid || s3_valid || s4_valid || wr_last;
+
+  // expected lanes of the error stream and of the shadow writes
+  logic [LANE_W:0] err_expect;
+  logic [LANE_W:0] wr_expect;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_expect <= '0;
+      wr_expect  <= '0;
+    end else begin
+      if (err.valid) begin
+        err_expect <= err.last ? '0 : err_expect + 1'b1;
+      end
+      if (done) begin
+        wr_expect <= '0;
+      end else if (eng_wr.valid) begin
+        wr_expect <= wr_expect + 1'b1;
+      end
+    end
+  end
+
+  a_err_order :
+  assert property (@(posedge clk) disable iff (check_off)
+                   err.valid |-> (LANE_W + 1)'(err.lane) == err_expect)
+  else $error("chg_adapt: error lanes out of order");
+
+  a_err_last :
+  assert property (@(posedge clk) disable iff (check_off)
+                   err.valid |-> err.last == (err.lane == LANE_W'(LANES - 1)))
+  else $error("chg_adapt: last flag not on the last lane");
+
+  a_verdict_alone :
+  assert property (@(posedge clk) disable iff (check_off) verdict.valid |-> !err.valid && !busy)
+  else $error("chg_adapt: verdict while a block is in flight");
+
+  a_gear_quiet :
+  assert property (@(posedge clk) disable iff (check_off)
+                   (err.valid || busy) |-> !decision.valid && !commit_done)
+  else $error("chg_adapt: decision or commit while lanes are in flight");
+
+  a_done_timing :
+  assert property (@(posedge clk) disable iff (check_off)
+                   err.valid && err.last |-> ##(WR_DELAY + 1) done)
+  else $error("chg_adapt: done late");
+
+  a_done_single :
+  assert property (@(posedge clk) disable iff (check_off) done |-> $past(
+      err.valid && err.last, WR_DELAY + 1
+  ))
+  else $error("chg_adapt: done without a last lane");
+
+  a_write_qualified :
+  assert property (@(posedge clk) disable iff (check_off) eng_wr.valid |-> block_qualified)
+  else $error("chg_adapt: shadow write for a frozen block");
+
+  a_write_order :
+  assert property (@(posedge clk) disable iff (check_off)
+                   eng_wr.valid |-> (LANE_W + 1)'(eng_wr.lane) == wr_expect)
+  else $error("chg_adapt: shadow lanes out of order");
+
+  a_write_count :
+  assert property (@(posedge clk) disable iff (check_off)
+                   done |-> wr_expect == (block_qualified ? (LANE_W + 1)'(LANES) : '0))
+  else $error("chg_adapt: lanes of a block not written exactly once");
+
+  a_clamp_k :
+  assert property (@(posedge clk) disable iff (check_off)
+                   eng_wr.valid |-> eng_wr.coef.k >= clamp_force[chg_pkg::FIELD_K].min
+                                 && eng_wr.coef.k <= clamp_force[chg_pkg::FIELD_K].max)
+  else $error("chg_adapt: K written outside its clamps");
+
+  a_clamp_g :
+  assert property (@(posedge clk) disable iff (check_off)
+                   eng_wr.valid |-> eng_wr.coef.g >= clamp_force[chg_pkg::FIELD_G].min
+                                 && eng_wr.coef.g <= clamp_force[chg_pkg::FIELD_G].max)
+  else $error("chg_adapt: G written outside its clamps");
+
+  a_clamp_s :
+  assert property (@(posedge clk) disable iff (check_off)
+                   eng_wr.valid |-> eng_wr.coef.s >= clamp_force[chg_pkg::FIELD_S].min
+                                 && eng_wr.coef.s <= clamp_force[chg_pkg::FIELD_S].max)
+  else $error("chg_adapt: S written outside its clamps");
+
+  a_clamp_b :
+  assert property (@(posedge clk) disable iff (check_off)
+                   eng_wr.valid |-> eng_wr.coef.b >= clamp_force[chg_pkg::FIELD_B].min
+                                 && eng_wr.coef.b <= clamp_force[chg_pkg::FIELD_B].max)
+  else $error("chg_adapt: B written outside its clamps");
+
+  a_gear_change :
+  assert property (@(posedge clk) disable iff (check_off)
+                   gear_change |-> decision.valid || commit_done)
+  else $error("chg_adapt: gear change without a decision or commit");
+
+  for (genvar field = 0; field < FIELDS; field++) begin : g_check
+    a_q_floor :
+    assert property (@(posedge clk) disable iff (check_off)
+                     update[field] && lower[field] |-> q_new[field] >= q_min[field])
+    else $error("chg_adapt: q below QMIN after a lower step");
+
+    a_q_ceiling :
+    assert property (@(posedge clk) disable iff (check_off)
+                     update[field] && raise[field] |-> q_new[field] <= q_max[field])
+    else $error("chg_adapt: q above QMAX after a raise");
+
+    a_q_bounds :
+    assert property (@(posedge clk) disable iff (check_off)
+                     update[field]
+                     && q_old[field] >= q_min[field]
+                     && q_old[field] <= q_max[field]
+                     |-> q_new[field] >= q_min[field]
+                      && q_new[field] <= q_max[field])
+    else $error("chg_adapt: q left the gear bounds");
+
+    a_lead_found :
+    assert property (@(posedge clk) disable iff (check_off)
+                     s1_valid && !s1_skip[field] |-> lead_found[field])
+    else $error("chg_adapt: zero error taken as a move");
+
+    a_step_range :
+    assert property (@(posedge clk) disable iff (check_off)
+                     s2_valid |-> s2_exp[field] <= EXP_W'(EXP_MAX))
+    else $error("chg_adapt: increment exponent beyond C-2");
+  end
+`endif
+
+endmodule
