@@ -8,7 +8,7 @@
 
 SIM_BIN      ?= poppy
 # $(call sim_run,FILELIST,C_SOURCES,TOP,SEED,DEFINES_AND_PLUSARGS)
-sim_run       = $(SIM_BIN) sim -f $(1) $(2) --top $(3) --seed $(4) --build-threads 2 $(5)
+sim_run       = $(SIM_BIN) sim -f $(1) $(2) --c-include include --top $(3) --seed $(4) --build-threads 2 $(5)
 # random start state of the design under test
 sim_random    = --two-state=random:$(1) --two-state-module chg_tiadc
 sim_define    = +define+$(1)
