@@ -1,0 +1,75 @@
+/* ============================================================================
+ * chg_model.h : bit-exact reference model of chg_tiadc
+ * ============================================================================ */
+
+#ifndef CHG_MODEL_H
+#define CHG_MODEL_H
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+#define CHG_MODEL_MAX_LANES 16
+
+/* ============================================================================
+ * Cycle model
+ * ============================================================================ */
+
+void     *chg_model_new(int lanes, int width, int coef_w);
+void      chg_model_free(void *model);
+void      chg_model_reset(void *model);
+void      chg_model_step(void *model, int rst_n,
+                         int adc_valid, const int *adc_data, int adc_ovr,
+                         int psel, int penable, int pwrite,
+                         int paddr, int pwdata, int pstrb);
+void      chg_model_outputs(void *model,
+                            int *tvalid, int *tdata, int *tuser,
+                            int *prdata, int *pready, int *pslverr,
+                            int *irq);
+int       chg_model_bank(void *model, int bank, int lane, int field);
+long long chg_model_snap(void *model, int stat, int lane);
+int       chg_model_snap_valid(void *model);
+int       chg_model_swap_done(void *model);
+int       chg_model_state(void *model, int what);
+
+/* ============================================================================
+ * Unit formulas
+ * ============================================================================ */
+
+/* One lane of the correction filter. Returns the output sample and sets
+ * *sat when it was saturated (sat may be null). */
+int chg_ref_lane_fir(int width, int coef_w, int x_prev, int x, int x_next,
+                     int k, int g, int s, int b, int *sat);
+
+/* Error former on one snapshot. Returns the verdict in the layout of the
+ * VERDICT register bits 8:0 (reasons, qualified, b_freeze, d_negative) and
+ * fills the per-lane errors and the guard metric. k_active holds K of the
+ * active bank per lane. */
+int chg_ref_error(int lanes, int width, int coef_w,
+                  int block_log2, int enabled, int aborted, int clip_count,
+                  const long long *mean, const long long *power,
+                  const long long *pair, const long long *lag,
+                  const long long *alt,
+                  long long cross_minus, long long cross_plus,
+                  const int *k_active,
+                  int low_power, int degen_shift, int coh_shift,
+                  int mean_shift, int bfreeze_shift, int clip_limit,
+                  int *e_k, int *e_g, int *e_s, int *e_b,
+                  long long *metric);
+
+/* Adaptation of one lane, arrays indexed by field (K, G, S, B). error holds
+ * e_k, e_g, e_s, e_b. The step state q, last and run is updated in place,
+ * last being 0 when unknown, else +1 or -1. value receives the new shadow
+ * value of every field. */
+void chg_ref_adapt_lane(int coef_w, int magnitude, int b_freeze, int d_negative,
+                        const int *error, const int *active,
+                        const int *clamp_min, const int *clamp_max,
+                        const int *q_min, const int *q_max,
+                        int up_run, int leak_shift,
+                        int *q, int *last, int *run, int *value);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

@@ -1,0 +1,641 @@
+/* ============================================================================
+ * test_model.c : smoke test of the chg_tiadc reference model
+ * ============================================================================ */
+
+#include <stdio.h>
+#include <string.h>
+
+#include "chg_model.h"
+#include "chg_regs.h"
+
+struct bench {
+  void     *model;
+  int       lanes;
+  long      cycle;
+  int       valid;
+  int       data[CHG_MODEL_MAX_LANES];
+  int       ovr;
+  int       noise;
+  unsigned  random_state;
+  int       passed;
+  int       failed;
+};
+
+struct outputs {
+  int tvalid;
+  int tdata[CHG_MODEL_MAX_LANES];
+  int tuser;
+  int prdata;
+  int pready;
+  int pslverr;
+  int irq;
+};
+
+#define CHECK(b, cond, ...)                          \
+  do {                                               \
+    if (cond) {                                      \
+      (b)->passed++;                                 \
+    } else {                                         \
+      (b)->failed++;                                 \
+      printf("FAIL %s:%d: ", __FILE__, __LINE__);    \
+      printf(__VA_ARGS__);                           \
+      printf("\n");                                  \
+    }                                                \
+  } while (0)
+
+/* ============================================================================
+ * Bench
+ * ============================================================================ */
+
+static struct outputs sample(struct bench *b)
+{
+  struct outputs out;
+
+  chg_model_outputs(b->model, &out.tvalid, out.tdata, &out.tuser,
+                    &out.prdata, &out.pready, &out.pslverr, &out.irq);
+  return out;
+}
+
+/* uniform samples from -512 to 511 on every lane */
+static void next_noise(struct bench *b)
+{
+  int lane;
+
+  b->valid = 1;
+  b->ovr   = 0;
+  for (lane = 0; lane < b->lanes; lane++) {
+    b->random_state = b->random_state * 1664525u + 1013904223u;
+    b->data[lane]   = (int)(b->random_state >> 22) - 512;
+  }
+}
+
+static void edge(struct bench *b, int psel, int penable, int pwrite,
+                 unsigned addr, unsigned data, unsigned strobe)
+{
+  if (b->noise)
+    next_noise(b);
+  chg_model_step(b->model, 1, b->valid, b->data, b->ovr,
+                 psel, penable, pwrite, (int)addr, (int)data, (int)strobe);
+  b->cycle++;
+}
+
+static void idle(struct bench *b, long cycles)
+{
+  while (cycles-- > 0)
+    edge(b, 0, 0, 0, 0u, 0u, 0u);
+}
+
+static void constant_input(struct bench *b, int value)
+{
+  int lane;
+
+  b->valid = 1;
+  b->ovr   = 0;
+  for (lane = 0; lane < CHG_MODEL_MAX_LANES; lane++)
+    b->data[lane] = lane < b->lanes ? value : 0;
+}
+
+/* reset, then two edges through the synchronizer, cycle 0 is the first
+ * cycle after reset */
+static void bench_open(struct bench *b, int lanes, int width, int coef_w)
+{
+  b->model        = chg_model_new(lanes, width, coef_w);
+  b->lanes        = lanes;
+  b->valid        = 0;
+  b->ovr          = 0;
+  b->noise        = 0;
+  b->random_state = 1u;
+  memset(b->data, 0, sizeof b->data);
+  chg_model_reset(b->model);
+  chg_model_step(b->model, 1, 0, b->data, 0, 0, 0, 0, 0, 0, 0);
+  chg_model_step(b->model, 1, 0, b->data, 0, 0, 0, 0, 0, 0, 0);
+  b->cycle = 0;
+}
+
+/* one APB transfer from its setup cycle, returns the access cycles taken */
+static int apb(struct bench *b, int write, unsigned addr, unsigned data,
+               unsigned strobe, unsigned *rdata, int *error)
+{
+  struct outputs out;
+  int cycles = 0;
+
+  edge(b, 1, 0, write, addr, data, strobe);
+  do {
+    edge(b, 1, 1, write, addr, data, strobe);
+    cycles++;
+    out = sample(b);
+  } while (!out.pready && cycles < 1000);
+
+  if (rdata)
+    *rdata = (unsigned)out.prdata;
+  if (error)
+    *error = out.pslverr;
+  edge(b, 0, 0, 0, 0u, 0u, 0u);
+  return cycles;
+}
+
+static unsigned reg_read(struct bench *b, unsigned addr)
+{
+  unsigned data = 0u;
+  int error = 0;
+
+  apb(b, 0, addr, 0u, 0u, &data, &error);
+  CHECK(b, !error, "read of 0x%03X failed", addr);
+  return data;
+}
+
+static void reg_write(struct bench *b, unsigned addr, unsigned data)
+{
+  int error = 0;
+
+  apb(b, 1, addr, data, 0xFu, NULL, &error);
+  CHECK(b, !error, "write of 0x%03X failed", addr);
+}
+
+/* steps until the edge that loads word 0 of a block into D0 */
+static void run_to_block_start(struct bench *b)
+{
+  long limit = 1L << 26;
+
+  do {
+    idle(b, 1);
+  } while (chg_model_state(b->model, 7) != 0 && --limit > 0);
+}
+
+/* ============================================================================
+ * Lane filter
+ * ============================================================================ */
+
+static void check_fir(struct bench *b, int width, int coef_w, int xp, int x, int xn,
+                      int k, int g, int s, int bw, int expect, int expect_sat)
+{
+  int sat = -1;
+  int y = chg_ref_lane_fir(width, coef_w, xp, x, xn, k, g, s, bw, &sat);
+
+  CHECK(b, y == expect && sat == expect_sat,
+        "fir W%d C%d (%d %d %d K%d G%d S%d B%d) = %d sat %d, expected %d sat %d",
+        width, coef_w, xp, x, xn, k, g, s, bw, y, sat, expect, expect_sat);
+}
+
+static void test_fir(struct bench *b)
+{
+  /* identity and outer taps, W 12 C 18 */
+  check_fir(b, 12, 18, 0, 100, 0, 0, 0, 0, 0, 100, 0);
+  check_fir(b, 12, 18, 100, 10, 300, 0, 0, 65536, 65536, 85, 0);
+
+  /* ties to even: K = 512 is one half, G = 65536 one eighth */
+  check_fir(b, 12, 18, 0, 5, 0, 512, 0, 0, 0, 4, 0);
+  check_fir(b, 12, 18, 0, 6, 0, 512, 0, 0, 0, 6, 0);
+  check_fir(b, 12, 18, 0, -5, 0, 512, 0, 0, 0, -6, 0);
+  check_fir(b, 12, 18, 0, 4, 0, 0, 65536, 0, 0, 4, 0);
+  check_fir(b, 12, 18, 0, -4, 0, 0, 65536, 0, 0, -4, 0);
+  check_fir(b, 12, 18, 0, 6, 0, 0, 65536, 0, 0, 7, 0);
+
+  /* saturation */
+  check_fir(b, 12, 18, 0, 2047, 0, 0, 0, 0, 0, 2047, 0);
+  check_fir(b, 12, 18, 0, 2047, 0, 0, 131071, 0, 0, 2047, 1);
+  check_fir(b, 12, 18, 0, -2048, 0, 0, 131071, 0, 0, -2048, 1);
+  check_fir(b, 12, 18, 0, 2000, 0, -131072, 0, 0, 0, 2047, 1);
+
+  /* W 8 C 14: 127.5 rounds to 128 and saturates, 127.016 does not */
+  check_fir(b, 8, 14, 0, 127, 0, -512, 0, 0, 0, 127, 1);
+  check_fir(b, 8, 14, 0, 127, 0, -16, 0, 0, 0, 127, 0);
+}
+
+/* ============================================================================
+ * Error former and adaptation formulas
+ * ============================================================================ */
+
+static void test_error_no_power(struct bench *b)
+{
+  long long mean[8] = { 0 }, power[8] = { 0 }, pair[8] = { 0 }, lag[8] = { 0 }, alt[8] = { 0 };
+  int       k_active[8] = { 0 };
+  int       e_k[8], e_g[8], e_s[8], e_b[8];
+  long long metric;
+  int       verdict, lane, zero = 1;
+
+  /* a mean without power gives P < 0, pair and lag would give errors */
+  mean[0]  = 25600;
+  pair[3]  = 1000000;
+  lag[2]   = 500000;
+  verdict  = chg_ref_error(8, 12, 18, 8, 1, 0, 0, mean, power, pair, lag, alt,
+                           12345, -777, k_active, 4, 6, 4, 2, 6, 16,
+                           e_k, e_g, e_s, e_b, &metric);
+  CHECK(b, verdict == (int)(CHG_FREEZE_LOW_POWER | CHG_FREEZE_DEGENERATE),
+        "verdict without power 0x%X", verdict);
+  for (lane = 0; lane < 8; lane++)
+    zero = zero && e_g[lane] == 0 && e_s[lane] == 0 && e_b[lane] == 0;
+  CHECK(b, zero, "G, S or B error without power");
+  CHECK(b, e_k[0] == 89600 && e_k[1] == -12800 && metric == 89600 + 7 * 12800,
+        "K errors without power %d %d metric %lld", e_k[0], e_k[1], metric);
+}
+
+static void test_adapt_exponent(struct bench *b)
+{
+  int error[4]  = { 5, 0, 0, 0 };
+  int active[4] = { 0, 0, 0, 0 };
+  int low[4]    = { -8192, -8192, -8192, -8192 };
+  int high[4]   = { 8191, 8191, 8191, 8191 };
+  int q_min[4]  = { 0, 0, 0, 0 };
+  int q_max[4]  = { 31, 31, 31, 31 };
+  int q[4]      = { 20, 20, 20, 20 };
+  int last[4]   = { 0, 0, 0, 0 };
+  int run[4]    = { 0, 0, 0, 0 };
+  int value[4];
+
+  /* sign mode, q above C - 2 */
+  chg_ref_adapt_lane(14, 0, 0, 0, error, active, low, high, q_min, q_max, 3, 0,
+                     q, last, run, value);
+  CHECK(b, value[0] == 4096 && value[1] == 0 && q[0] == 20 && last[0] == 1 && last[1] == 0,
+        "sign mode step %d q %d", value[0], q[0]);
+
+  /* magnitude mode below zero and above C - 2 */
+  error[0] = 1 << 20;
+  error[1] = 1;
+  q[0]     = 10;
+  q[1]     = 0;
+  last[0]  = 0;
+  chg_ref_adapt_lane(14, 1, 0, 0, error, active, low, high, q_min, q_max, 3, 0,
+                     q, last, run, value);
+  CHECK(b, value[0] == 4096 && value[1] == -1, "magnitude steps %d %d", value[0], value[1]);
+}
+
+/* ============================================================================
+ * Latency and reset
+ * ============================================================================ */
+
+static void test_latency(struct bench *b)
+{
+  struct outputs out;
+  int step, lane, match;
+
+  bench_open(b, 8, 12, 18);
+  out = sample(b);
+  CHECK(b, !out.tvalid && !out.pready && !out.irq, "outputs not low out of reset");
+
+  b->valid = 1;
+  for (lane = 0; lane < b->lanes; lane++)
+    b->data[lane] = 100 * lane - 350;
+  idle(b, 1);
+  b->valid = 0;
+
+  for (step = 1; step < 8; step++) {
+    out = sample(b);
+    CHECK(b, !out.tvalid && out.tdata[0] == 0, "word out early at %d", step);
+    idle(b, 1);
+  }
+  out = sample(b);
+  match = out.tvalid && out.tuser == 0;
+  for (lane = 0; lane < b->lanes; lane++)
+    match = match && out.tdata[lane] == 100 * lane - 350;
+  CHECK(b, match, "word not on the stream 8 cycles after input");
+
+  idle(b, 1);
+  out = sample(b);
+  CHECK(b, !out.tvalid && out.tdata[1] == 0, "invalid word not zeroed");
+  chg_model_free(b->model);
+}
+
+/* STATUS read in the first cycle after reset, its setup phase in reset */
+static void test_reset_status(struct bench *b)
+{
+  struct outputs out;
+
+  b->model = chg_model_new(8, 12, 18);
+  b->lanes = 8;
+  memset(b->data, 0, sizeof b->data);
+  chg_model_reset(b->model);
+  chg_model_step(b->model, 1, 0, b->data, 0, 1, 0, 0, CHG_STATUS, 0, 0);
+  chg_model_step(b->model, 1, 0, b->data, 0, 1, 1, 0, CHG_STATUS, 0, 0);
+  out = sample(b);
+  CHECK(b, !out.pready, "access served in reset");
+  CHECK(b, chg_model_state(b->model, 6) == 12 && chg_model_state(b->model, 5) == 0,
+        "block state in reset");
+
+  chg_model_step(b->model, 1, 1, b->data, 0, 1, 1, 0, CHG_STATUS, 0, 0);
+  out = sample(b);
+  CHECK(b, out.pready && !out.pslverr && (unsigned)out.prdata == 0x000C0000u,
+        "STATUS in the first cycle after reset 0x%X", (unsigned)out.prdata);
+  chg_model_free(b->model);
+}
+
+/* ============================================================================
+ * Registers
+ * ============================================================================ */
+
+static void test_reset_values(struct bench *b)
+{
+  bench_open(b, 8, 12, 18);
+  idle(b, 3);
+
+  CHECK(b, reg_read(b, CHG_ID) == 0x43484701u, "ID");
+  CHECK(b, reg_read(b, CHG_CONFIG) == 0x08120C08u, "CONFIG");
+  CHECK(b, reg_read(b, CHG_CTRL) == 0u, "CTRL");
+  CHECK(b, reg_read(b, CHG_STATUS) == 0x000C0000u, "STATUS");
+  CHECK(b, reg_read(b, CHG_IRQ_ENABLE) == 0u, "IRQ_ENABLE");
+  CHECK(b, reg_read(b, CHG_VERDICT) == 0u, "VERDICT");
+  CHECK(b, reg_read(b, CHG_QUAL) == 0x02040604u, "QUAL");
+  CHECK(b, reg_read(b, CHG_CLIP_LIMIT) == 16u, "CLIP_LIMIT");
+  CHECK(b, reg_read(b, CHG_GUARD) == 0x00400604u, "GUARD");
+  CHECK(b, reg_read(b, CHG_GEAR_ACQ + CHG_GEAR_BLOCK) == 0x30Cu, "GEAR_ACQ block");
+  CHECK(b, reg_read(b, CHG_GEAR_ACQ + CHG_GEAR_STEP(CHG_FIELD_B)) == 0x60A00u, "GEAR_ACQ step");
+  CHECK(b, reg_read(b, CHG_GEAR_ACQ + CHG_GEAR_GOOD_BOUND) == 0x100000u, "GOOD_BOUND");
+  CHECK(b, reg_read(b, CHG_GEAR_TRK + CHG_GEAR_REVERT_BOUND) == 0x800000u, "REVERT_BOUND");
+  CHECK(b, reg_read(b, CHG_GEAR_TRK + CHG_GEAR_BLOCK) == 0x310u, "GEAR_TRK block");
+  CHECK(b, reg_read(b, CHG_GEAR_TRK + CHG_GEAR_STEP(CHG_FIELD_K)) == 0u, "GEAR_TRK step");
+  CHECK(b, reg_read(b, CHG_CLAMP_MIN(CHG_FIELD_G)) == 0xFFFE0000u, "G_MIN");
+  CHECK(b, reg_read(b, CHG_CLAMP_FORCE_MAX(CHG_FIELD_S)) == 0x1FFFFu, "S_MAX in force");
+  CHECK(b, reg_read(b, CHG_COUNTER(CHG_CNT_SAT_WORDS)) == 0u, "SAT_WORDS");
+  CHECK(b, reg_read(b, CHG_STAT_SNAP_INFO) == 0u, "SNAP_INFO");
+  CHECK(b, reg_read(b, CHG_BANK_ADDR(CHG_BANK_GOOD, 7, CHG_FIELD_B)) == 0u, "good bank");
+  chg_model_free(b->model);
+}
+
+static void expect_error(struct bench *b, int write, unsigned addr, unsigned wdata,
+                         unsigned strobe, const char *what)
+{
+  unsigned data = 0xDEADu;
+  int error = 0;
+
+  apb(b, write, addr, wdata, strobe, &data, &error);
+  CHECK(b, error && data == 0u, "%s: PSLVERR %d data 0x%X", what, error, data);
+}
+
+static void test_errors(struct bench *b)
+{
+  unsigned data = 0u;
+  int error = 1;
+  int cycles;
+
+  bench_open(b, 8, 12, 18);
+  idle(b, 1);
+
+  expect_error(b, 0, 0x030u, 0u, 0u, "unmapped read");
+  expect_error(b, 0, 0x00Au, 0u, 0u, "unaligned read");
+  expect_error(b, 0, CHG_GEAR_ACQ + 0x1Cu, 0u, 0u, "gear hole");
+  expect_error(b, 0, CHG_BANK_ADDR(CHG_BANK_ACTIVE, 8, 0), 0u, 0u, "bank lane 8");
+  expect_error(b, 0, CHG_STAT_LANE + 0x28u, 0u, 0u, "lane statistics hole");
+  expect_error(b, 1, CHG_ID, 1u, 0xFu, "write to ID");
+  expect_error(b, 1, CHG_CTRL, 1u, 0x3u, "partial strobe");
+  CHECK(b, reg_read(b, CHG_CTRL) == 0u, "refused CTRL write took effect");
+
+  /* a transfer is served one cycle after its first access cycle */
+  cycles = apb(b, 0, CHG_ID, 0u, 0u, &data, &error);
+  CHECK(b, cycles == 1 && !error && data == CHG_ID_VALUE, "read took %d cycles", cycles);
+
+  /* saturated shadow write, then ownership once ENABLE reaches a block */
+  reg_write(b, CHG_CLAMP_MAX(CHG_FIELD_G), 1000u);
+  reg_write(b, CHG_CTRL, CHG_CTRL_COMMIT);
+  CHECK(b, reg_read(b, CHG_STATUS) & CHG_STATUS_COMMIT_PENDING, "commit not pending");
+  expect_error(b, 1, CHG_BANK_ADDR(CHG_BANK_SHADOW, 0, CHG_FIELD_G), 1u, 0xFu, "shadow while pending");
+  run_to_block_start(b);
+  idle(b, 2);
+  CHECK(b, reg_read(b, CHG_CLAMP_FORCE_MAX(CHG_FIELD_G)) == 1000u, "clamp not in force");
+  reg_write(b, CHG_BANK_ADDR(CHG_BANK_SHADOW, 3, CHG_FIELD_G), 5000u);
+  CHECK(b, chg_model_bank(b->model, 1, 3, CHG_FIELD_G) == 1000, "shadow write not saturated");
+
+  reg_write(b, CHG_CTRL, CHG_CTRL_ENABLE);
+  run_to_block_start(b);
+  CHECK(b, chg_model_state(b->model, 2) == 1, "engine does not own the shadow bank");
+  expect_error(b, 1, CHG_BANK_ADDR(CHG_BANK_SHADOW, 0, CHG_FIELD_K), 1u, 0xFu, "shadow while owned");
+  expect_error(b, 1, CHG_CTRL, CHG_CTRL_COMMIT, 0xFu, "commit while owned");
+  CHECK(b, reg_read(b, CHG_CTRL) == CHG_CTRL_ENABLE, "refused commit changed CTRL");
+  chg_model_free(b->model);
+}
+
+/* ============================================================================
+ * Input events from the input register
+ * ============================================================================ */
+
+static void test_input_events(struct bench *b)
+{
+  unsigned gaps;
+
+  bench_open(b, 8, 12, 18);
+  reg_write(b, CHG_IRQ_ENABLE, CHG_IRQ_OVERRANGE);
+  constant_input(b, 5);
+  idle(b, 2);
+
+  b->ovr = 0x24;
+  idle(b, 1);
+  b->ovr = 0;
+  CHECK(b, !sample(b).irq, "OVERRANGE at the edge that loads the word");
+  idle(b, 1);
+  CHECK(b, sample(b).irq, "OVERRANGE one edge after the input register");
+  CHECK(b, reg_read(b, CHG_OVR_STICKY) == 0x24u, "OVR_STICKY");
+
+  reg_write(b, CHG_IRQ_STATUS, CHG_IRQ_ALL);
+  reg_write(b, CHG_IRQ_ENABLE, CHG_IRQ_STREAM_GAP);
+  gaps = reg_read(b, CHG_COUNTER(CHG_CNT_STREAM_GAPS));
+  b->valid = 0;
+  idle(b, 1);
+  b->valid = 1;
+  CHECK(b, !sample(b).irq, "STREAM_GAP at the edge that loads the word");
+  idle(b, 1);
+  CHECK(b, sample(b).irq, "STREAM_GAP one edge after the input register");
+  CHECK(b, reg_read(b, CHG_COUNTER(CHG_CNT_STREAM_GAPS)) == gaps + 1u, "STREAM_GAPS");
+  chg_model_free(b->model);
+}
+
+/* ============================================================================
+ * Guard state, commit and gear change on noise at n = 8
+ * ============================================================================ */
+
+static void run_blocks(struct bench *b, int blocks)
+{
+  while (blocks-- > 0)
+    run_to_block_start(b);
+}
+
+static void test_guard_state(struct bench *b)
+{
+  unsigned status, updates;
+  int      blocks;
+  long     limit;
+
+  bench_open(b, 8, 12, 18);
+  b->noise = 1;
+  reg_write(b, CHG_GEAR_ACQ + CHG_GEAR_BLOCK, 8u | 3u << CHG_GEAR_UP_RUN_SHIFT);
+  reg_write(b, CHG_GEAR_TRK + CHG_GEAR_BLOCK, 8u | 3u << CHG_GEAR_UP_RUN_SHIFT);
+  reg_write(b, CHG_GEAR_ACQ + CHG_GEAR_GOOD_BOUND, 0xFFFFFFFFu);
+  reg_write(b, CHG_GUARD, 0xFFFFu << CHG_GUARD_ACQ_UPDATES_SHIFT
+                        | 6u << CHG_GUARD_BFREEZE_SHIFT_SHIFT | 15u);
+  reg_write(b, CHG_CTRL, CHG_CTRL_ENABLE);
+
+  /* good blocks arm the guard */
+  run_blocks(b, 5);
+  status = reg_read(b, CHG_STATUS);
+  CHECK(b, status & CHG_STATUS_ARMED, "not armed, verdict 0x%X", reg_read(b, CHG_VERDICT));
+  CHECK(b, reg_read(b, CHG_COUNTER(CHG_CNT_UPDATES)) >= 3u, "updates on noise");
+
+  /* bad blocks build a run */
+  reg_write(b, CHG_GEAR_ACQ + CHG_GEAR_GOOD_BOUND, 0u);
+  reg_write(b, CHG_GEAR_ACQ + CHG_GEAR_REVERT_BOUND, 0u);
+  run_blocks(b, 3);
+  status = reg_read(b, CHG_STATUS);
+  CHECK(b, (status & CHG_STATUS_ARMED) && (status & CHG_STATUS_BAD_RUN_MASK) != 0u,
+        "no bad run, STATUS 0x%X", status);
+
+  /* a commit clears both one edge after its swap edge */
+  reg_write(b, CHG_CTRL, 0u);
+  for (limit = 4000; chg_model_state(b->model, 2) && limit > 0; limit--)
+    idle(b, 1);
+  reg_write(b, CHG_IRQ_STATUS, CHG_IRQ_ALL);
+  reg_write(b, CHG_IRQ_ENABLE, CHG_IRQ_COMMIT_DONE);
+  reg_write(b, CHG_CTRL, CHG_CTRL_COMMIT);
+  for (limit = 4000; !chg_model_swap_done(b->model) && limit > 0; limit--)
+    idle(b, 1);
+  CHECK(b, chg_model_swap_done(b->model) && chg_model_state(b->model, 4) == 1
+        && !sample(b).irq, "commit effects at the swap edge");
+  idle(b, 1);
+  CHECK(b, chg_model_state(b->model, 4) == 0 && sample(b).irq, "commit effects after the swap edge");
+  status = reg_read(b, CHG_STATUS);
+  CHECK(b, (status & (CHG_STATUS_ARMED | CHG_STATUS_BAD_RUN_MASK)) == 0u,
+        "guard state after a commit, STATUS 0x%X", status);
+
+  /* lowering ACQ_UPDATES below the count changes the gear at the next update */
+  reg_write(b, CHG_GEAR_ACQ + CHG_GEAR_GOOD_BOUND, 0xFFFFFFFFu);
+  reg_write(b, CHG_GEAR_ACQ + CHG_GEAR_REVERT_BOUND, 0xFFFFFFFFu);
+  reg_write(b, CHG_CTRL, CHG_CTRL_ENABLE);
+  updates = reg_read(b, CHG_COUNTER(CHG_CNT_UPDATES));
+  for (blocks = 0; blocks < 10 && reg_read(b, CHG_COUNTER(CHG_CNT_UPDATES)) < updates + 3u; blocks++)
+    run_blocks(b, 1);
+  CHECK(b, !(reg_read(b, CHG_STATUS) & CHG_STATUS_GEAR), "tracking before ACQ_UPDATES");
+  reg_write(b, CHG_GUARD, 1u << CHG_GUARD_ACQ_UPDATES_SHIFT
+                        | 6u << CHG_GUARD_BFREEZE_SHIFT_SHIFT | 15u);
+  updates = reg_read(b, CHG_COUNTER(CHG_CNT_UPDATES));
+  for (blocks = 0; blocks < 10 && reg_read(b, CHG_COUNTER(CHG_CNT_UPDATES)) == updates; blocks++)
+    run_blocks(b, 1);
+  CHECK(b, reg_read(b, CHG_STATUS) & CHG_STATUS_GEAR, "no gear change above ACQ_UPDATES");
+  chg_model_free(b->model);
+}
+
+/* ============================================================================
+ * Block timing at n = 8
+ * ============================================================================ */
+
+static void test_block_timing(struct bench *b)
+{
+  int  seq_len = 2 * 8 + 32;
+  long block_start, last_out, cycle;
+  int  lane, ok;
+
+  bench_open(b, 8, 12, 18);
+  constant_input(b, 3);
+  reg_write(b, CHG_GEAR_ACQ + CHG_GEAR_BLOCK, 8u | 3u << CHG_GEAR_UP_RUN_SHIFT);
+  reg_write(b, CHG_IRQ_ENABLE, CHG_IRQ_BLOCK_DONE);
+
+  /* block 0 keeps n = 12 and starts at cycle 0 */
+  CHECK(b, chg_model_state(b->model, 6) == 12, "block 0 n");
+  idle(b, (4096 + 128) - b->cycle);
+  CHECK(b, chg_model_state(b->model, 7) == 4096 + 127, "block 0 last index");
+  idle(b, 1);
+  CHECK(b, chg_model_state(b->model, 7) == 0 && chg_model_state(b->model, 6) == 8,
+        "block 1 start");
+  block_start = b->cycle - 1;
+  last_out = block_start + 255 + 8;
+  reg_write(b, CHG_IRQ_STATUS, CHG_IRQ_ALL);
+
+  /* snapshot and sequence, cycle is the one after the last step */
+  ok = 1;
+  for (cycle = b->cycle; cycle <= last_out + 5 + seq_len; cycle++) {
+    struct outputs out = sample(b);
+    int busy  = chg_model_state(b->model, 0);
+    int snap  = chg_model_snap_valid(b->model);
+
+    ok &= snap == (cycle == last_out + 4);
+    ok &= busy == (cycle >= last_out + 5 && cycle <= last_out + 4 + seq_len);
+    ok &= out.irq == (cycle >= last_out + 5 + seq_len);
+    if (!ok) {
+      CHECK(b, 0, "cycle %ld: snap_valid %d busy %d irq %d", cycle - last_out, snap, busy, out.irq);
+      break;
+    }
+    idle(b, 1);
+  }
+  CHECK(b, ok, "snapshot and sequence timing");
+
+  ok = chg_model_snap(b->model, 11, 0) == 8 && chg_model_snap(b->model, 9, 0) == 0;
+  for (lane = 0; lane < 8; lane++)
+    ok &= chg_model_snap(b->model, 0, lane) == 768 && chg_model_snap(b->model, 1, lane) == 2304
+       && chg_model_snap(b->model, 2, lane) == 2304 && chg_model_snap(b->model, 4, lane) == 0;
+  ok &= chg_model_snap(b->model, 5, 0) == 7 * 2304;
+  CHECK(b, ok, "snapshot of a constant block");
+
+  /* disabled, low power and degenerate */
+  CHECK(b, reg_read(b, CHG_VERDICT) == 0x815u, "verdict");
+  CHECK(b, reg_read(b, CHG_COUNTER(CHG_CNT_BLOCKS)) == 2u, "blocks counted");
+  chg_model_free(b->model);
+}
+
+/* ============================================================================
+ * Commit landing at the swap point
+ * ============================================================================ */
+
+static void test_commit(struct bench *b)
+{
+  struct outputs out;
+  int step;
+
+  bench_open(b, 8, 12, 18);
+  constant_input(b, 3);
+  reg_write(b, CHG_BANK_ADDR(CHG_BANK_SHADOW, 0, CHG_FIELD_K), 1024u);
+  reg_write(b, CHG_IRQ_ENABLE, CHG_IRQ_SWAP | CHG_IRQ_COMMIT_DONE);
+  run_to_block_start(b);
+
+  /* the commit acts at the swap-point edge of block 1, so it waits for block 2 */
+  edge(b, 1, 0, 1, CHG_CTRL, CHG_CTRL_COMMIT, 0xFu);
+  edge(b, 1, 1, 1, CHG_CTRL, CHG_CTRL_COMMIT, 0xFu);
+  out = sample(b);
+  CHECK(b, out.pready && !out.pslverr, "commit refused");
+  CHECK(b, !chg_model_swap_done(b->model) && chg_model_state(b->model, 1),
+        "commit landed at its own edge");
+  idle(b, 1);
+
+  run_to_block_start(b);
+  CHECK(b, chg_model_bank(b->model, 0, 0, 0) == 0, "active bank changed early");
+  idle(b, 1);
+  CHECK(b, !chg_model_swap_done(b->model), "swap one edge early");
+  idle(b, 1);
+  CHECK(b, chg_model_swap_done(b->model) && chg_model_bank(b->model, 0, 0, 0) == 1024
+        && chg_model_bank(b->model, 2, 0, 0) == 1024, "swap did not land at the swap point");
+  CHECK(b, !sample(b).irq, "swap causes at the swap edge");
+  idle(b, 1);
+  CHECK(b, sample(b).irq, "swap causes one edge after the swap edge");
+
+  /* last guard word with the old bank, first word with the new one */
+  for (step = 0; step < 3; step++)
+    idle(b, 1);
+  out = sample(b);
+  CHECK(b, out.tvalid && out.tdata[0] == 3 && out.tdata[1] == 3, "last guard word");
+  idle(b, 1);
+  out = sample(b);
+  CHECK(b, out.tvalid && out.tdata[0] == 2 && out.tdata[1] == 3, "first word after swap");
+  CHECK(b, (reg_read(b, CHG_IRQ_STATUS) & (CHG_IRQ_SWAP | CHG_IRQ_COMMIT_DONE))
+        == (CHG_IRQ_SWAP | CHG_IRQ_COMMIT_DONE), "swap causes");
+  chg_model_free(b->model);
+}
+
+/* ============================================================================
+ * Main
+ * ============================================================================ */
+
+int main(void)
+{
+  struct bench bench;
+
+  memset(&bench, 0, sizeof bench);
+  test_fir(&bench);
+  test_error_no_power(&bench);
+  test_adapt_exponent(&bench);
+  test_latency(&bench);
+  test_reset_status(&bench);
+  test_reset_values(&bench);
+  test_errors(&bench);
+  test_input_events(&bench);
+  test_block_timing(&bench);
+  test_commit(&bench);
+  test_guard_state(&bench);
+
+  printf("%d passed, %d failed\n", bench.passed, bench.failed);
+  return bench.failed != 0;
+}

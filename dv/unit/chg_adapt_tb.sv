@@ -1,0 +1,850 @@
+// ============================================================================
+// chg_adapt_tb.sv : adaptation engine and guard against the reference model
+// ============================================================================
+
+module chg_adapt_tb #(
+  parameter chg_pkg::chg_cfg_t CFG = chg_pkg::CFG_SELECTED
+);
+
+  import chg_pkg::*;
+
+`include "chg_types.svh"
+
+  import "DPI-C" function void chg_ref_adapt_lane(
+    input  int coef_w,
+    input  int magnitude,
+    input  int b_freeze,
+    input  int d_negative,
+    input  int error[4],
+    input  int active[4],
+    input  int clamp_min[4],
+    input  int clamp_max[4],
+    input  int q_min[4],
+    input  int q_max[4],
+    input  int up_run,
+    input  int leak_shift,
+    inout  int q[4],
+    inout  int last[4],
+    inout  int run[4],
+    output int value[4]
+  );
+
+  // ==========================================================================
+  // Build figures and run length
+  // ==========================================================================
+
+  localparam int L           = CFG.lanes;
+  localparam int C           = CFG.coef_w;
+  localparam int EW          = err_w(CFG);
+  localparam int SEQ_LEN     = seq_len(CFG);
+  localparam int MAX_LANES   = 16;
+  localparam int SHOW_MAX    = 20;
+  localparam int RANDOM_RUN  = 500;
+  localparam int RESET_AT    = 37;
+  localparam int LOOP_RUN    = 64;
+  localparam int SETTLED     = 16;
+  localparam int BAD_RUN_MAX = 15;
+
+  // Errors end 14 cycles before the decision, as the error former sends them.
+  localparam int LAST_BEAT   = SEQ_LEN - 14;
+
+  localparam int COEF_MAX    = (1 << (C - 1)) - 1;
+  localparam int COEF_MIN    = -(1 << (C - 1));
+  localparam int ERROR_MAX   = (1 << (EW - 1)) - 1;
+
+  // ==========================================================================
+  // Units under test
+  // ==========================================================================
+
+  logic                clk = 1'b0;
+  logic                rst_n;
+  chg_verdict_t        verdict;
+  chg_err_t            err;
+  chg_bank_t           active;
+  chg_clamp_t          clamp_force;
+  gear_cfg_t [1:0]     gear_cfg;
+  logic                magnitude;
+  logic [15:0]         acq_updates;
+  chg_decision_t       decision;
+  logic                commit_done;
+  logic                decide;
+  logic [3:0]          revert_count;
+  chg_lane_wr_t        eng_wr;
+  logic                done;
+  logic                gear;
+  logic                gear_change;
+  logic                armed;
+  logic [3:0]          bad_run;
+
+  always #5 clk = ~clk;
+
+  chg_adapt #(
+    .CFG        (CFG),
+    .verdict_t  (chg_verdict_t),
+    .err_t      (chg_err_t),
+    .bank_t     (chg_bank_t),
+    .clamp_t    (chg_clamp_t),
+    .lane_wr_t  (chg_lane_wr_t),
+    .decision_t (chg_decision_t)
+  ) dut (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .verdict     (verdict),
+    .err         (err),
+    .active      (active),
+    .clamp_force (clamp_force),
+    .gear_cfg    (gear_cfg),
+    .magnitude   (magnitude),
+    .acq_updates (acq_updates),
+    .decision    (decision),
+    .commit_done (commit_done),
+    .eng_wr      (eng_wr),
+    .done        (done),
+    .gear        (gear),
+    .gear_change (gear_change)
+  );
+
+  chg_guard #(
+    .CFG        (CFG),
+    .verdict_t  (chg_verdict_t),
+    .err_t      (chg_err_t),
+    .decision_t (chg_decision_t)
+  ) guard (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .verdict      (verdict),
+    .err          (err),
+    .adapt_done   (done),
+    .decide       (decide),
+    .gear         (gear),
+    .gear_cfg     (gear_cfg),
+    .revert_count (revert_count),
+    .commit_done  (commit_done),
+    .decision     (decision),
+    .armed        (armed),
+    .bad_run      (bad_run)
+  );
+
+  // ==========================================================================
+  // Reference state
+  // ==========================================================================
+
+  // engine
+  int     model_gear;
+  int     model_updates;
+  int     step_q[MAX_LANES][4];
+  int     step_last[MAX_LANES][4];
+  int     step_run[MAX_LANES][4];
+
+  // guard
+  int     model_armed;
+  int     model_bad_run;
+
+  // banks as the surrounding design would hold them
+  int     shadow_value[MAX_LANES][4];
+  int     good_value[MAX_LANES][4];
+
+  // current block
+  int     block_verdict_qualified;
+  int     block_reasons;
+  int     block_b_freeze;
+  int     block_d_negative;
+  int     block_error[MAX_LANES][4];
+  longint block_metric;
+  int     expect_lane[MAX_LANES];
+  int     expect_value[MAX_LANES][4];
+  int     expect_head;
+  int     expect_tail;
+  int     written[MAX_LANES][4];
+  bit     in_block;
+  int     done_count;
+  longint last_write_cycle;
+  longint last_beat_cycle;
+
+  // edge effects of the current cycle
+  bit     decide_now;
+  bit     expect_good;
+  bit     expect_revert;
+  bit     expect_gear_change;
+
+  longint cycle;
+  int     compared;
+  int     mismatches;
+  int     blocks;
+  int     writes;
+  int     decisions;
+  int     reverts;
+  int     gear_changes;
+  int     goods;
+  string  seed_name;
+
+  // ==========================================================================
+  // Field access
+  // ==========================================================================
+
+  function automatic int coef_field(chg_coef_t coef, int field);
+    case (field)
+      FIELD_K: return int'(coef.k);
+      FIELD_G: return int'(coef.g);
+      FIELD_S: return int'(coef.s);
+      default: return int'(coef.b);
+    endcase
+  endfunction
+
+  function automatic void set_field(ref chg_bank_t bank, input int lane, input int field,
+                                    input int value);
+    case (field)
+      FIELD_K: bank[lane].k = C'(value);
+      FIELD_G: bank[lane].g = C'(value);
+      FIELD_S: bank[lane].s = C'(value);
+      default: bank[lane].b = C'(value);
+    endcase
+  endfunction
+
+  // ==========================================================================
+  // Checking
+  // ==========================================================================
+
+  function automatic void compare(string what, longint seen, longint expected);
+    compared++;
+    if (seen != expected) begin
+      mismatches++;
+      if (mismatches <= SHOW_MAX)
+        $display("ERROR cycle %0d block %0d: %s is %0d, expected %0d",
+                 cycle, blocks, what, seen, expected);
+    end
+  endfunction
+
+  function automatic void check_cycle();
+    compare("gear", gear, model_gear);
+    compare("armed", armed, model_armed);
+    compare("bad_run", bad_run, model_bad_run);
+    compare("gear_change", gear_change, expect_gear_change);
+    compare("decision valid", decision.valid, decide_now);
+
+    if (decide_now) begin
+      compare("decision qualified", decision.qualified, block_verdict_qualified);
+      compare("decision good", decision.good, expect_good);
+      compare("decision revert", decision.revert, expect_revert);
+      compare("decision metric", longint'(decision.metric), block_metric);
+      compare("done before the decision", done_count, 1);
+      compare("writes before the decision", expect_tail - expect_head, 0);
+    end
+
+    if (eng_wr.valid) begin
+      compare("write inside a block", in_block, 1);
+      if (expect_head == expect_tail) begin
+        compare("unexpected write", 1, 0);
+      end else begin
+        int lane = expect_lane[expect_head];
+        compare("write lane", eng_wr.lane, lane);
+        for (int field = 0; field < 4; field++) begin
+          int value = coef_field(eng_wr.coef, field);
+          compare($sformatf("lane %0d field %0d", lane, field), value, expect_value[expect_head][field]);
+          written[lane][field] = value;
+        end
+        expect_head++;
+        writes++;
+      end
+      last_write_cycle = cycle;
+    end
+
+    if (done) begin
+      compare("done inside a block", in_block, 1);
+      compare("done after the last write", longint'(cycle >= last_write_cycle), 1);
+      compare("done after the last error", longint'(cycle >= last_beat_cycle), 1);
+      done_count++;
+    end
+  endfunction
+
+  // ==========================================================================
+  // Reference updates at the clock edge
+  // ==========================================================================
+
+  function automatic void enter_gear(int next_gear);
+    for (int lane = 0; lane < MAX_LANES; lane++)
+      for (int field = 0; field < 4; field++) begin
+        step_q[lane][field]    = int'(gear_cfg[next_gear].step[field].q_init);
+        step_last[lane][field] = 0;
+        step_run[lane][field]  = 0;
+      end
+    model_gear = next_gear;
+  endfunction
+
+  function automatic void model_reset();
+    for (int lane = 0; lane < MAX_LANES; lane++)
+      for (int field = 0; field < 4; field++) begin
+        step_q[lane][field]    = int'(STEP_ACQ_RESET.q_init);
+        step_last[lane][field] = 0;
+        step_run[lane][field]  = 0;
+      end
+    model_gear    = 0;
+    model_updates = 0;
+    model_armed   = 0;
+    model_bad_run = 0;
+    expect_head = 0;
+    expect_tail = 0;
+    in_block = 1'b0;
+  endfunction
+
+  // guard outcome of the current block, before the edge
+  function automatic void predict_decision();
+    int run   = model_bad_run;
+    int limit = revert_count == 0 ? 1 : int'(revert_count);
+    bit ready = model_armed;
+
+    expect_good   = 1'b0;
+    expect_revert = 1'b0;
+    if (!block_verdict_qualified)
+      return;
+    if (block_metric <= longint'(gear_cfg[model_gear].good_bound)) begin
+      expect_good = 1'b1;
+      ready       = 1'b1;
+      run         = 0;
+    end else if (block_metric > longint'(gear_cfg[model_gear].revert_bound)) begin
+      run = run < BAD_RUN_MAX ? run + 1 : run;
+    end else begin
+      run = 0;
+    end
+    expect_revert = ready && run >= limit;
+  endfunction
+
+  function automatic void apply_decision();
+    decisions++;
+    if (!block_verdict_qualified)
+      return;
+
+    if (expect_good) begin
+      goods++;
+      model_armed   = 1;
+      model_bad_run = 0;
+      for (int lane = 0; lane < L; lane++)
+        for (int field = 0; field < 4; field++)
+          good_value[lane][field] = coef_field(active[lane], field);
+    end else if (block_metric > longint'(gear_cfg[model_gear].revert_bound)) begin
+      model_bad_run = model_bad_run < BAD_RUN_MAX ? model_bad_run + 1 : model_bad_run;
+    end else begin
+      model_bad_run = 0;
+    end
+
+    if (expect_revert) begin
+      reverts++;
+      model_armed   = 0;
+      model_bad_run = 0;
+      model_updates = 0;
+      shadow_value  = good_value;
+      if (model_gear == 1)
+        gear_changes++;
+      enter_gear(0);
+    end else begin
+      model_updates = model_updates < 16'hFFFF ? model_updates + 1 : model_updates;
+      if (model_gear == 0 && model_updates >= int'(acq_updates)) begin
+        gear_changes++;
+        enter_gear(1);
+      end
+    end
+  endfunction
+
+  function automatic void apply_commit();
+    model_armed   = 0;
+    model_bad_run = 0;
+    model_updates = 0;
+    enter_gear(0);
+  endfunction
+
+  // outputs sampled at the falling edge, reference and inputs updated after
+  // the rising one
+  task automatic tick();
+    @(negedge clk);
+    check_cycle();
+    @(posedge clk);
+    if (!rst_n) begin
+      model_reset();
+    end else begin
+      if (decide_now) begin
+        apply_decision();
+        in_block = 1'b0;
+      end
+      if (commit_done)
+        apply_commit();
+    end
+    #1;
+    cycle++;
+    decide_now         = 1'b0;
+    expect_gear_change = 1'b0;
+    commit_done        = 1'b0;
+    decide             = 1'b0;
+    verdict            = {$urandom, $urandom};
+    verdict.valid      = 1'b0;
+    err                = {$urandom, $urandom, $urandom, $urandom};
+    err.valid          = 1'b0;
+  endtask
+
+  // ==========================================================================
+  // Settings
+  // ==========================================================================
+
+  function automatic gear_cfg_t random_gear(gear_cfg_t gear_setting);
+    gear_setting.up_run     = RUN_W'($urandom);
+    gear_setting.leak_shift = $urandom_range(1) == 0 ? '0 : SHIFT_W'($urandom_range(1, C + 2));
+    if ($urandom_range(9) == 0)
+      gear_setting.leak_shift = SHIFT_W'($urandom);
+    for (int field = 0; field < 4; field++) begin
+      if ($urandom_range(4) == 0) begin
+        gear_setting.step[field].q_min  = Q_W'($urandom);
+        gear_setting.step[field].q_max  = Q_W'($urandom);
+        gear_setting.step[field].q_init = Q_W'($urandom);
+      end else begin
+        gear_setting.step[field].q_min  = Q_W'($urandom_range(3));
+        gear_setting.step[field].q_max  = Q_W'($urandom_range(4, 12));
+        gear_setting.step[field].q_init = Q_W'($urandom_range(12));
+      end
+    end
+    return gear_setting;
+  endfunction
+
+  function automatic void random_clamps();
+    for (int field = 0; field < 4; field++) begin
+      int low  = COEF_MIN;
+      int high = COEF_MAX;
+      case ($urandom_range(3))
+        0: begin
+          int span = 1 << $urandom_range(C - 2);
+          low  = int'($urandom_range(2 * span)) - span;
+          high = low + int'($urandom_range(span));
+        end
+        1: begin
+          low  = int'($urandom_range(COEF_MAX - COEF_MIN)) + COEF_MIN;
+          high = low + int'($urandom_range(COEF_MAX - low));
+        end
+        default: ;
+      endcase
+      clamp_force[field].min = C'(low);
+      clamp_force[field].max = C'(high);
+    end
+  endfunction
+
+  function automatic int random_coef(int field);
+    int low  = int'(clamp_force[field].min);
+    int high = int'(clamp_force[field].max);
+    case ($urandom_range(5))
+      0:       return low;
+      1:       return high;
+      default: return low + int'($urandom_range(high - low));
+    endcase
+  endfunction
+
+  function automatic int random_error();
+    int magnitude_bits;
+    int value;
+    case ($urandom_range(7))
+      0, 1:    return 0;
+      2:       value = ERROR_MAX;
+      3:       value = $urandom_range(1, 15);
+      default: begin
+        magnitude_bits = $urandom_range(1, EW - 1);
+        value          = int'($urandom_range((1 << magnitude_bits) - 1)) | (1 << (magnitude_bits - 1));
+      end
+    endcase
+    return $urandom_range(1) == 0 ? value : -value;
+  endfunction
+
+  // good, middle or bad against the block's metric
+  function automatic void random_bounds();
+    logic [BOUND_W-1:0] good_bound;
+    logic [BOUND_W-1:0] revert_bound;
+    longint             metric = block_metric;
+
+    case ($urandom_range(4))
+      0, 1: begin
+        good_bound   = BOUND_W'(metric + $urandom_range(3));
+        revert_bound = good_bound + BOUND_W'($urandom_range(100));
+      end
+      2: begin
+        good_bound   = metric == 0 ? '0 : BOUND_W'(metric - 1);
+        revert_bound = BOUND_W'(metric + $urandom_range(1));
+      end
+      default: begin
+        revert_bound = metric == 0 ? '0 : BOUND_W'(metric - 1 - $urandom_range(metric > 5 ? 5 : metric - 1));
+        good_bound   = revert_bound >> $urandom_range(4);
+      end
+    endcase
+    for (int index = 0; index < 2; index++) begin
+      gear_cfg[index].good_bound   = good_bound;
+      gear_cfg[index].revert_bound = revert_bound;
+    end
+  endfunction
+
+  function automatic void compute_metric();
+    block_metric = 0;
+    for (int lane = 0; lane < L; lane++)
+      for (int field = 0; field < 4; field++)
+        block_metric += block_error[lane][field] < 0 ? -block_error[lane][field] : block_error[lane][field];
+  endfunction
+
+  // ==========================================================================
+  // One block
+  // ==========================================================================
+
+  // expected shadow write of one lane, from the step state of the reference
+  function automatic void predict_lane(int lane);
+    int error[4], coef[4], low[4], high[4], q_min[4], q_max[4];
+    int q[4], last[4], run[4], value[4];
+    gear_cfg_t setting = gear_cfg[model_gear];
+
+    for (int field = 0; field < 4; field++) begin
+      error[field] = block_error[lane][field];
+      coef[field]  = coef_field(active[lane], field);
+      low[field]   = int'(clamp_force[field].min);
+      high[field]  = int'(clamp_force[field].max);
+      q_min[field] = int'(setting.step[field].q_min);
+      q_max[field] = int'(setting.step[field].q_max);
+      q[field]     = step_q[lane][field];
+      last[field]  = step_last[lane][field];
+      run[field]   = step_run[lane][field];
+    end
+    chg_ref_adapt_lane(C, int'(magnitude), block_b_freeze, block_d_negative, error, coef,
+                       low, high, q_min, q_max, int'(setting.up_run), int'(setting.leak_shift),
+                       q, last, run, value);
+    for (int field = 0; field < 4; field++) begin
+      step_q[lane][field]              = q[field];
+      step_last[lane][field]           = last[field];
+      step_run[lane][field]            = run[field];
+      shadow_value[lane][field]        = value[field];
+      expect_value[expect_tail][field] = value[field];
+    end
+    expect_lane[expect_tail] = lane;
+    expect_tail++;
+  endfunction
+
+  // Runs a sequence of SEQ_LEN cycles with the verdict and errors already in
+  // block_*. A nonzero reset_at resets the units in that cycle of the block.
+  task automatic run_block(input int reset_at);
+    int verdict_at;
+    int beat_at[MAX_LANES];
+    int slack;
+    int moment;
+
+    if ($urandom_range(1) == 0) begin
+      verdict_at = LAST_BEAT - L;
+      for (int lane = 0; lane < L; lane++)
+        beat_at[lane] = verdict_at + 1 + lane;
+    end else begin
+      verdict_at = $urandom_range(1, LAST_BEAT - L);
+      slack      = LAST_BEAT - L - verdict_at;
+      moment     = verdict_at;
+      for (int lane = 0; lane < L; lane++) begin
+        int idle = slack > 0 ? $urandom_range(slack > 2 ? 2 : slack) : 0;
+        slack   -= idle;
+        moment  += 1 + idle;
+        beat_at[lane] = moment;
+      end
+    end
+
+    compute_metric();
+    expect_head      = 0;
+    expect_tail      = 0;
+    in_block         = 1'b1;
+    done_count       = 0;
+    last_write_cycle = -1;
+    last_beat_cycle  = -1;
+    for (int lane = 0; lane < L; lane++)
+      for (int field = 0; field < 4; field++)
+        written[lane][field] = coef_field(active[lane], field);
+
+    for (int moment_in_block = 1; moment_in_block <= SEQ_LEN; moment_in_block++) begin
+      if (moment_in_block == reset_at) begin
+        rst_n = 1'b0;
+        model_reset();
+        // reset takes the reset step state whatever the gear settings say
+        for (int field = 0; field < 4; field++)
+          gear_cfg[0].step[field].q_init = Q_W'($urandom);
+        repeat (2) tick();
+        rst_n = 1'b1;
+        repeat (SEQ_LEN - moment_in_block) tick();
+        return;
+      end
+
+      if (moment_in_block == verdict_at) begin
+        verdict.valid      = 1'b1;
+        verdict.qualified  = block_verdict_qualified[0];
+        verdict.reasons    = NUM_REASONS'(block_reasons);
+        verdict.b_freeze   = block_b_freeze[0];
+        verdict.d_negative = block_d_negative[0];
+      end
+      for (int lane = 0; lane < L; lane++) begin
+        if (moment_in_block == beat_at[lane]) begin
+          err.valid = 1'b1;
+          err.last  = lane == L - 1;
+          err.lane  = lane_bits(CFG)'(lane);
+          err.e_k   = EW'(block_error[lane][FIELD_K]);
+          err.e_g   = EW'(block_error[lane][FIELD_G]);
+          err.e_s   = EW'(block_error[lane][FIELD_S]);
+          err.e_b   = EW'(block_error[lane][FIELD_B]);
+          last_beat_cycle = cycle;
+          if (block_verdict_qualified)
+            predict_lane(lane);
+        end
+      end
+      if (moment_in_block == SEQ_LEN) begin
+        decide     = 1'b1;
+        decide_now = 1'b1;
+        predict_decision();
+        expect_gear_change = block_verdict_qualified
+                           && (expect_revert ? model_gear == 1
+                                             : model_gear == 0 && model_updates + 1 >= int'(acq_updates));
+      end
+      tick();
+    end
+    blocks++;
+  endtask
+
+  // the surrounding design swaps in the shadow bank after a qualified block
+  function automatic void land_swap();
+    for (int lane = 0; lane < L; lane++)
+      for (int field = 0; field < 4; field++)
+        set_field(active, lane, field, shadow_value[lane][field]);
+  endfunction
+
+  task automatic pulse_commit();
+    commit_done        = 1'b1;
+    expect_gear_change = model_gear == 1;
+    tick();
+  endtask
+
+  task automatic gap(int cycles);
+    repeat (cycles) tick();
+  endtask
+
+  // ==========================================================================
+  // Random blocks
+  // ==========================================================================
+
+  task automatic random_blocks(int count);
+    for (int index = 0; index < count; index++) begin
+      bit qualified = $urandom_range(3) != 0;
+      int which     = $urandom_range(1);
+
+      // settings between sequences
+      if ($urandom_range(9) == 0)
+        gear_cfg[which] = random_gear(gear_cfg[which]);
+      if ($urandom_range(19) == 0)
+        random_clamps();
+      if ($urandom_range(9) == 0)
+        revert_count = 4'($urandom_range(3) == 0 ? $urandom : $urandom_range(3));
+      if (model_updates == 0 && $urandom_range(1) == 0)
+        acq_updates = 16'($urandom_range(1, 6));
+      magnitude = 1'($urandom);
+
+      block_verdict_qualified = qualified;
+      block_reasons           = qualified ? 0 : int'($urandom_range(1, 63));
+      block_b_freeze          = $urandom_range(4) == 0;
+      block_d_negative        = $urandom_range(1);
+      for (int lane = 0; lane < L; lane++)
+        for (int field = 0; field < 4; field++) begin
+          block_error[lane][field] = random_error();
+          set_field(active, lane, field, random_coef(field));
+        end
+      compute_metric();
+      random_bounds();
+
+      gap($urandom_range(1, 6));
+      run_block(index == RESET_AT ? int'($urandom_range(2, SEQ_LEN - 1)) : 0);
+      if ($urandom_range(12) == 0) begin
+        gap($urandom_range(1, 3));
+        pulse_commit();
+        if (model_updates == 0)
+          acq_updates = 16'($urandom_range(1, 6));
+      end
+    end
+  endtask
+
+  // ==========================================================================
+  // Closed loops
+  // ==========================================================================
+
+  function automatic void loop_settings(int up_run, int leak_shift);
+    for (int index = 0; index < 2; index++) begin
+      gear_cfg[index].up_run       = RUN_W'(up_run);
+      gear_cfg[index].leak_shift   = SHIFT_W'(leak_shift);
+      gear_cfg[index].good_bound   = '1;
+      gear_cfg[index].revert_bound = '1;
+      for (int field = 0; field < 4; field++)
+        gear_cfg[index].step[field] = STEP_ACQ_RESET;
+    end
+    for (int field = 0; field < 4; field++) begin
+      clamp_force[field].min = C'(COEF_MIN);
+      clamp_force[field].max = C'(COEF_MAX);
+    end
+    acq_updates      = 16'hFFFF;
+    magnitude        = 1'b0;
+    block_verdict_qualified = 1;
+    block_reasons    = 0;
+    block_b_freeze   = 0;
+    block_d_negative = 0;
+    active           = '0;
+  endfunction
+
+  // Noise-free G errors with the signs + + - - make a +1/-1 step rule cycle.
+  // Returns the number of blocks among the last SETTLED whose G step was
+  // exactly 2^QMIN on every lane.
+  task automatic sign_pattern(input int up_run, output int settled, output int sizes);
+    int seen[int];
+    loop_settings(up_run, 0);
+    gap(2);
+    pulse_commit();
+    settled = 0;
+    for (int index = 0; index < LOOP_RUN; index++) begin
+      int sign = (index / 2) % 2 == 0 ? 1 : -1;
+      bit all_smallest = 1'b1;
+      for (int lane = 0; lane < L; lane++)
+        for (int field = 0; field < 4; field++)
+          block_error[lane][field] = field == FIELD_G ? sign * 1000 : 0;
+      gap(3);
+      run_block(0);
+      if (index >= LOOP_RUN - SETTLED) begin
+        for (int lane = 0; lane < L; lane++) begin
+          int step = written[lane][FIELD_G] - int'(active[lane].g);
+          step = step < 0 ? -step : step;
+          seen[step] = 1;
+          all_smallest &= step == 1;
+        end
+        settled += all_smallest;
+      end
+      land_swap();
+    end
+    sizes = seen.num();
+  endtask
+
+  // Every field is driven toward a negative target with leakage on. Returns
+  // the number of fields that ended outside {target - 1, target}.
+  task automatic negative_targets(output int outside);
+    int target[4] = '{-57, -100, -3, -250};
+    loop_settings(3, 9);
+    gap(2);
+    pulse_commit();
+    outside = 0;
+    for (int index = 0; index < LOOP_RUN; index++) begin
+      for (int lane = 0; lane < L; lane++)
+        for (int field = 0; field < 4; field++) begin
+          int value = coef_field(active[lane], field);
+          block_error[lane][field] = field == FIELD_K ? 2 * (target[field] - value) - 1
+                                                      : 2 * (value - target[field]) + 1;
+        end
+      gap(3);
+      run_block(0);
+      if (index >= LOOP_RUN - SETTLED)
+        for (int lane = 0; lane < L; lane++)
+          for (int field = 0; field < 4; field++)
+            if (written[lane][field] > target[field] || written[lane][field] < target[field] - 1)
+              outside++;
+      land_swap();
+    end
+  endtask
+
+  // ACQ_UPDATES lowered below the update count changes the gear at the next
+  // update.
+  task automatic lowered_limit(output int tracking_before, output int tracking_after);
+    loop_settings(3, 0);
+    gap(2);
+    pulse_commit();
+    for (int index = 0; index < 4; index++) begin
+      for (int lane = 0; lane < L; lane++)
+        for (int field = 0; field < 4; field++)
+          block_error[lane][field] = random_error();
+      gap(3);
+      run_block(0);
+    end
+    tracking_before = gear;
+    acq_updates = 16'd2;
+    gap(3);
+    run_block(0);
+    gap(1);
+    tracking_after = gear;
+  endtask
+
+  // ==========================================================================
+  // Run
+  // ==========================================================================
+
+  function automatic int unsigned hash(string word);
+    int unsigned value = 32'h811C_9DC5;
+    foreach (word[i]) value = (value ^ word[i]) * 32'h0100_0193;
+    return value;
+  endfunction
+
+  initial begin
+    int    settled_slow, settled_plain, sizes_slow, sizes_plain;
+    int    outside, tracking_before, tracking_after;
+    int    findings;
+
+    if (!$value$plusargs("seed_name=%s", seed_name))
+      seed_name = "default";
+    process::self().srandom(hash(seed_name));
+
+    // reset with gear settings that differ from the reset values
+    cycle        = 0;
+    rst_n        = 1'b0;
+    gear_cfg[0]  = random_gear(gear_reset(CFG, 1'b0));
+    gear_cfg[1]  = random_gear(gear_reset(CFG, 1'b1));
+    revert_count = 4'd2;
+    acq_updates  = 16'd3;
+    magnitude    = 1'b0;
+    commit_done  = 1'b0;
+    decide       = 1'b0;
+    verdict      = '0;
+    err          = '0;
+    active       = '0;
+    random_clamps();
+    model_reset();
+    repeat (3) tick();
+    rst_n = 1'b1;
+    gap(2);
+
+    random_blocks(RANDOM_RUN);
+    sign_pattern(3, settled_slow, sizes_slow);
+    sign_pattern(1, settled_plain, sizes_plain);
+    negative_targets(outside);
+    lowered_limit(tracking_before, tracking_after);
+    gap(4);
+
+    $display("coverage: %0d blocks, %0d writes, %0d decisions, %0d good, %0d reverts, %0d gear changes",
+             blocks, writes, decisions, goods, reverts, gear_changes);
+    $display("R4: %0d of %0d blocks settled at UP_RUN 3 (%0d step sizes), %0d with UP_RUN 1 (%0d step sizes)",
+             settled_slow, SETTLED, sizes_slow, settled_plain, sizes_plain);
+    $display("R12: %0d fields outside the target band", outside);
+
+    findings = 0;
+    if (settled_slow != SETTLED) begin
+      $display("ERROR R4: the step did not settle at 2^QMIN with UP_RUN 3");
+      findings++;
+    end
+    if (sizes_plain < 2) begin
+      $display("ERROR R4: the sign pattern does not make a +1/-1 rule cycle");
+      findings++;
+    end
+    if (outside != 0) begin
+      $display("ERROR R12: negative targets not held at the smallest step");
+      findings++;
+    end
+    if (tracking_before != 0 || tracking_after != 1) begin
+      $display("ERROR gear with ACQ_UPDATES lowered below the count: %0d then %0d",
+               tracking_before, tracking_after);
+      findings++;
+    end
+
+    if (compared == 0 || writes == 0 || decisions == 0)
+      $display("FAIL chg_adapt_tb seed %s: nothing compared", seed_name);
+    else if (reverts == 0 || gear_changes == 0 || goods == 0)
+      $display("FAIL chg_adapt_tb seed %s: no revert, good block or gear change in %0d blocks",
+               seed_name, blocks);
+    else if (mismatches != 0 || findings != 0)
+      $display("FAIL chg_adapt_tb seed %s: %0d of %0d comparisons failed, %0d loop findings, %0d writes",
+               seed_name, mismatches, compared, findings, writes);
+    else
+      $display("PASS chg_adapt_tb seed %s: %0d comparisons, %0d writes over %0d blocks",
+               seed_name, compared, writes, blocks);
+    $finish;
+  end
+
+endmodule
