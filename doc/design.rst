@@ -221,7 +221,10 @@ The sequence starts on the clock after ``snap_valid``. The error former reads
 the snapshot in pass 1 (sums over the lanes, verdict) and pass 2 (one lane's
 errors per step, streamed to the adaptation engine and the guard). The
 adaptation engine writes each lane of the shadow bank, if the block
-qualified, and signals done after the last lane. The guard then decides.
+qualified, and signals done after the last lane, once per block whether or
+not it qualified. The guard then decides. The settings (QUAL, GUARD, the
+gears, MAGNITUDE and the clamps in force) are read during the sequence, so a
+write that acts by the end of cycle T+4 applies to the block.
 The sequence has a fixed length for each build. With ``snap_valid`` high in
 cycle T+4, the guard's decision is issued in cycle T+4+SEQ_LEN, where
 SEQ_LEN = 2*LANES + 32. ``seq_busy`` is high from cycle T+5 to cycle
@@ -279,7 +282,9 @@ Pass 1 sums over the lanes and forms the block figures.
    d_negative = D < 0
 
 D is the sensitivity of the bandwidth error to B, scaled by (LANES - 1) and
-2^(2*EF). When P <= 0 the block is frozen for low power and D is taken as 0.
+2^(2*EF). When P <= 0 the block is frozen for low power, and nP, nL, nR, nX,
+D, b_freeze, d_negative and the errors e_g, e_s and e_b of pass 2 are all
+zero.
 
 5.4 Qualifier
 -------------
@@ -373,9 +378,9 @@ of 0 acts as 1):
    else:                       q' = q;                  run' = run + 1
    last' = dir, known
 
-The increment uses q'. In sign mode it is 2^q' LSB. In magnitude mode it is
-2^x LSB with x = q' + L(abs(e)) - E_REF, limited to 0 to C - 2, where E_REF
-is 1 for K and 5 for G, S and B.
+The increment uses q'. It is 2^x LSB. In sign mode x = q', and in magnitude
+mode x = q' + L(abs(e)) - E_REF, where E_REF is 1 for K and 5 for G, S and B.
+In both modes x is limited to 0 to C - 2.
 
 6.3 New value
 -------------
@@ -395,7 +400,7 @@ wrote and did not commit.
 ---------
 
 The engine starts in acquisition. Each qualified block that is not reverted
-counts one update. When the count reaches ACQ_UPDATES in acquisition, the
+counts one update. When the count is at least ACQ_UPDATES in acquisition, the
 gear changes to tracking at the guard's decision, every q is set to the
 tracking gear's QINIT and every last direction becomes unknown. The next
 block start takes the tracking gear's BLOCK_LOG2.
@@ -425,8 +430,8 @@ block's update, clears armed and the bad run, and returns the engine to
 acquisition (section 6.4). A qualified block that is not reverted requests a
 swap of its update. A revert also requests a swap.
 
-Armed is cleared at reset, at a revert and when a commit lands, so a revert
-needs a good block since the last of these. The last-good bank resets to the
+Armed and the bad run are cleared at reset, at a revert and when a commit
+lands, so a revert needs a good block since the last of these. The last-good bank resets to the
 reset coefficients.
 
 8. Banks and ownership
@@ -449,8 +454,8 @@ next swap point. At a swap point with a pending swap the active bank is
 loaded from the shadow bank. When the pending swap is a commit, at the same
 edge the clamps in force are loaded from the staged clamp registers, and the
 active, shadow and last-good banks are all loaded from the shadow bank
-saturated to those clamps. The engine then returns to acquisition and guard
-arming is cleared.
+saturated to those clamps. One edge later, with COMMIT_DONE, the engine
+returns to acquisition (section 6.4) and armed and the bad run are cleared.
 
 8.3 Ownership
 -------------

@@ -207,6 +207,8 @@ Bits     Field            Description
 20:16    BLOCK_LOG2       n of the current block
 =======  ===============  ===================================================
 
+In reset BLOCK_ENABLED is 0 and BLOCK_LOG2 is 12, the acquisition reset value.
+
 5.5 IRQ_STATUS (0x010, W1C) and IRQ_ENABLE (0x014, RW)
 ------------------------------------------------------
 
@@ -227,6 +229,15 @@ Bit  Cause         Set when
 7    STREAM_GAP    an invalid input word follows a valid one
 8    OUT_SAT       a valid output word has a saturated lane
 ===  ============  ===========================================================
+
+Input events are taken from the input register. For a word presented in
+cycle t, OVERRANGE, STREAM_GAP, OVR_STICKY and the STREAM_GAPS counter change
+at the end of cycle t+1. Output events are taken from the stream register, so
+OUT_SAT and SAT_WORDS change at the end of cycle t+8, the cycle in which the
+word is on the stream. The per-block causes change at the end of the decision
+cycle, and SWAP and COMMIT_DONE at the end of the cycle after the swap edge.
+The return to acquisition after a commit (STATUS GEAR, GEAR_CHANGE) is taken
+at the same edge as COMMIT_DONE.
 
 5.6 OVR_STICKY (0x018, W1C)
 ---------------------------
