@@ -84,7 +84,7 @@ module chg_error #(
 
   // Pass 1 issues lanes at steps 0 to LANES-1 and pass 2 at PASS2_STEP on.
   // The pass 2 gap keeps both multipliers free for the pass 1 products.
-  localparam int GAP = 4;
+  localparam int GAP = 5;
   localparam int PASS2_STEP = LANES + GAP;
   localparam int SUMS_STEP = LANES + 5;
   localparam int FIGURE_STEP = SUMS_STEP + 1;
@@ -95,8 +95,9 @@ module chg_error #(
   localparam int SQUARE_STEP = MULT_STEP + 1;
   localparam int PRODUCT_STEP = MULT_STEP + 2;
   localparam int D_STEP = PRODUCT_STEP + 1;
-  localparam int FLOOR_STEP = PRODUCT_STEP + 2;
-  localparam int VERDICT_STEP = PRODUCT_STEP + 3;
+  localparam int JOIN_STEP = PRODUCT_STEP + 2;
+  localparam int FLOOR_STEP = PRODUCT_STEP + 3;
+  localparam int VERDICT_STEP = PRODUCT_STEP + 4;
   localparam int LAST_STEP = SEQ_LEN - 1;
   localparam int STEP_W = $clog2(SEQ_LEN);
 
@@ -144,6 +145,7 @@ module chg_error #(
   logic at_square;
   logic at_product;
   logic at_d;
+  logic at_join;
   logic at_floor;
   logic at_verdict;
 
@@ -156,6 +158,7 @@ module chg_error #(
   assign at_square   = busy_q && step_q == STEP_W'(SQUARE_STEP);
   assign at_product  = busy_q && step_q == STEP_W'(PRODUCT_STEP);
   assign at_d        = busy_q && step_q == STEP_W'(D_STEP);
+  assign at_join     = busy_q && step_q == STEP_W'(JOIN_STEP);
   assign at_floor    = busy_q && step_q == STEP_W'(FLOOR_STEP);
   assign at_verdict  = busy_q && step_q == STEP_W'(VERDICT_STEP);
 
@@ -699,13 +702,18 @@ module chg_error #(
   // Pass 1 D and B freeze
   // ==========================================================================
 
-  logic signed [D_W-1:0] cross_product_q;
-  logic signed [D_W-1:0] pair_term_q;
-  logic signed [D_W-1:0] d_q;
-  logic signed [D_W-1:0] square_term_q;
-  logic        [D_W-1:0] d_magnitude_q;
-  logic                  d_negative_q;
-  logic        [D_W-1:0] freeze_floor_q;
+  localparam int D_LOW_W = D_W / 2;
+  localparam int D_HIGH_W = D_W - D_LOW_W;
+
+  logic signed [     D_W-1:0] cross_product_q;
+  logic signed [     D_W-1:0] pair_term_q;
+  logic        [   D_LOW_W:0] d_low_q;
+  logic        [D_HIGH_W-1:0] d_high_q;
+  logic signed [     D_W-1:0] d_q;
+  logic signed [     D_W-1:0] square_term_q;
+  logic        [     D_W-1:0] d_magnitude_q;
+  logic                       d_negative_q;
+  logic        [     D_W-1:0] freeze_floor_q;
 
   // 2*(LANES-1)*x and (LANES-1)*x as shifts and a subtract
   always_ff @(posedge clk) begin
@@ -713,9 +721,15 @@ module chg_error #(
       cross_product_q <= D_W'(p_product);
       pair_term_q     <= (D_W'(lag_product) <<< (LB + 1)) - (D_W'(lag_product) <<< 1);
     end
+    // The wide difference is split over two steps, with the borrow of the
+    // low half registered, to keep the carry chain within one clock.
     if (at_d) begin
-      d_q           <= cross_product_q - pair_term_q;
+      d_low_q       <= {1'b0, cross_product_q[D_LOW_W-1:0]} - {1'b0, pair_term_q[D_LOW_W-1:0]};
+      d_high_q      <= cross_product_q[D_W-1:D_LOW_W] - pair_term_q[D_W-1:D_LOW_W];
       square_term_q <= (D_W'(p_product) <<< LB) - D_W'(p_product);
+    end
+    if (at_join) begin
+      d_q <= {d_high_q - D_HIGH_W'(d_low_q[D_LOW_W]), d_low_q[D_LOW_W-1:0]};
     end
     if (at_floor) begin
       d_magnitude_q  <= d_q[D_W-1] ? D_W'(-d_q) : D_W'(d_q);
