@@ -25,12 +25,14 @@ set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 set sources {}
 set include_dirs {}
 set fh [open $file_list]
-foreach word [split [read $fh]] {
-  if {$word eq ""} { continue }
-  if {[string match "+incdir+*" $word]} {
-    lappend include_dirs [string range $word 8 end]
-  } else {
-    lappend sources $word
+foreach line [split [read $fh] "\n"] {
+  regsub {//.*$} $line {} line
+  foreach word $line {
+    if {[string match "+incdir+*" $word]} {
+      lappend include_dirs [string range $word 8 end]
+    } else {
+      lappend sources $word
+    }
   }
 }
 close $fh
