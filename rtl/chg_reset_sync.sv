@@ -25,18 +25,27 @@ module chg_reset_sync (
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  // The checks start once the reset input has been asserted, because before
-  // that the flops hold no defined value.
-  logic       check_reset_seen;
+  // The checks start at the first edge that sees the reset input low, because
+  // a random start state holds no reset values before that edge.
+  /* verilator lint_off PROCASSINIT */
+  logic check_reset_seen = 1'b0;
+  /* verilator lint_on PROCASSINIT */
   logic [1:0] check_edges;
+  logic       check_reset_low;
   logic       check_off;
 
-  assign check_off = !rst_n_async || check_reset_seen !== 1'b1;
+  assign check_reset_low = !rst_n_async;
+  assign check_off       = check_reset_low || !check_reset_seen;
+
+  always @(posedge clk) begin
+    if (check_reset_low) begin
+      check_reset_seen <= 1'b1;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n_async) begin
     if (!rst_n_async) begin
-      check_reset_seen <= 1'b1;
-      check_edges      <= '0;
+      check_edges <= '0;
     end else if (check_edges != 2'd2) begin
       check_edges <= check_edges + 2'd1;
     end
