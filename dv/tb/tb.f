@@ -1,0 +1,9 @@
+// ============================================================================
+// tb.f : testbench source files
+// ============================================================================
+
+-f rtl/chg_tiadc.f
++incdir+rtl
++incdir+dv/tb
+dv/tb/chg_tb_pkg.sv
+dv/tb/tb.sv
