@@ -262,8 +262,8 @@ module chg_bank #(
       past_clamp_staged <= '0;
     end else begin
       formal_past_valid <= 1'b1;
-      past_swap         <= swap_now;
-      past_commit       <= commit_now;
+      past_swap         <= swap_point && swap_pending;
+      past_commit       <= swap_point && commit_pending;
       past_active       <= active;
       past_shadow       <= shadow;
       past_clamp_force  <= clamp_force;
@@ -332,7 +332,7 @@ module chg_bank #(
 
   // swaps
   a_active_at_swap_only :
-  assert property (!$stable(active) |-> $past(swap_now))
+  assert property (!$stable(active) |-> $past(swap_point && swap_pending))
   else $error("chg_bank: active bank changed outside a swap point");
 
   a_swap_loads_shadow :
@@ -357,7 +357,7 @@ module chg_bank #(
 
   // clamps
   a_clamp_force_at_commit :
-  assert property (!$stable(clamp_force) |-> $past(commit_now))
+  assert property (!$stable(clamp_force) |-> $past(swap_point && commit_pending))
   else $error("chg_bank: clamps in force changed outside a commit");
 
   a_clamp_force_staged :
