@@ -1,0 +1,196 @@
+// ============================================================================
+// chg_bank_formal.sv : proof harness of the coefficient banks
+// ============================================================================
+
+// Ports are declared in the body because their types come from
+// chg_types.svh, which must be included after the build is chosen.
+module chg_bank_formal (
+    clk,
+    rst_n,
+    swap_point,
+    sw_wr,
+    commit,
+    clamp_staged,
+    eng_wr,
+    eng_swap_req,
+    copy_good,
+    revert
+);
+
+  import chg_pkg::*;
+
+  localparam chg_cfg_t CFG = CFG_B2W8C14;
+
+  `include "chg_types.svh"
+
+  input logic          clk;
+  input logic          rst_n;
+  input logic          swap_point;
+  input chg_field_wr_t sw_wr;
+  input logic          commit;
+  input chg_clamp_t    clamp_staged;
+  input chg_lane_wr_t  eng_wr;
+  input logic          eng_swap_req;
+  input logic          copy_good;
+  input logic          revert;
+
+  // ==========================================================================
+  // Unit under proof
+  // ==========================================================================
+
+  chg_bank_t  active;
+  chg_bank_t  shadow;
+  chg_bank_t  last_good;
+  chg_clamp_t clamp_force;
+  logic       swap_pending;
+  logic       commit_pending;
+  logic       swap_done;
+  logic       commit_done;
+
+  chg_bank #(
+      .CFG       (CFG),
+      .bank_t    (chg_bank_t),
+      .clamp_t   (chg_clamp_t),
+      .lane_wr_t (chg_lane_wr_t),
+      .field_wr_t(chg_field_wr_t)
+  ) u_bank (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .swap_point    (swap_point),
+      .sw_wr         (sw_wr),
+      .commit        (commit),
+      .clamp_staged  (clamp_staged),
+      .eng_wr        (eng_wr),
+      .eng_swap_req  (eng_swap_req),
+      .copy_good     (copy_good),
+      .revert        (revert),
+      .active        (active),
+      .shadow        (shadow),
+      .last_good     (last_good),
+      .clamp_force   (clamp_force),
+      .swap_pending  (swap_pending),
+      .commit_pending(commit_pending),
+      .swap_done     (swap_done),
+      .commit_done   (commit_done)
+  );
+
+  // ==========================================================================
+  // Helpers
+  // ==========================================================================
+
+  function automatic logic lane_in_clamps(chg_coef_t coef, chg_clamp_t clamp);
+    return coef.k >= clamp[FIELD_K].min && coef.k <= clamp[FIELD_K].max
+        && coef.g >= clamp[FIELD_G].min && coef.g <= clamp[FIELD_G].max
+        && coef.s >= clamp[FIELD_S].min && coef.s <= clamp[FIELD_S].max
+        && coef.b >= clamp[FIELD_B].min && coef.b <= clamp[FIELD_B].max;
+  endfunction
+
+  function automatic logic clamps_ordered(chg_clamp_t clamp);
+    logic ordered;
+    ordered = 1'b1;
+    for (int field = 0; field < NUM_FIELDS; field++) begin
+      ordered &= (clamp[field].min <= clamp[field].max);
+    end
+    return ordered;
+  endfunction
+
+  // ==========================================================================
+  // Previous cycle
+  // ==========================================================================
+
+  logic       reset_seen = 1'b0;
+  logic       observed;
+  logic       staged_locked;
+  logic       expected_pending;
+  logic       expected_commit;
+  logic       swap_due;
+  logic       commit_due;
+  chg_clamp_t past_staged;
+  chg_clamp_t past_clamp_force;
+  chg_bank_t  past_active;
+  chg_bank_t  past_shadow;
+
+  always_ff @(posedge clk) begin
+    reset_seen       <= reset_seen || !rst_n;
+    past_staged      <= clamp_staged;
+    past_clamp_force <= clamp_force;
+    past_active      <= active;
+    past_shadow      <= shadow;
+  end
+
+  // Pending swaps are modelled here from the requests, apart from the unit's
+  // own swap_now, so a fault in its definition still shows.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      observed         <= 1'b0;
+      staged_locked    <= 1'b0;
+      expected_pending <= 1'b0;
+      expected_commit  <= 1'b0;
+      swap_due         <= 1'b0;
+      commit_due       <= 1'b0;
+    end else begin
+      observed         <= 1'b1;
+      staged_locked    <= swap_pending || commit;
+      expected_pending <= (expected_pending && !swap_point) || eng_swap_req || commit;
+      expected_commit  <= (expected_commit && !swap_point) || commit;
+      swap_due         <= swap_point && expected_pending;
+      commit_due       <= swap_point && expected_commit;
+    end
+  end
+
+  // ==========================================================================
+  // Environment
+  // ==========================================================================
+
+  // Requests that the rest of the design keeps apart (software against the
+  // engine, revert against engine writes) are left free, because the proof
+  // holds without them.
+  always_comb begin
+    // power-on reset from chg_reset_sync
+    e_reset_first : assume (reset_seen || !rst_n);
+
+    // chg_regs refuses a commit while a staged minimum lies above its maximum
+    e_commit_ordered : assume (!commit || clamps_ordered(clamp_staged));
+
+    // chg_regs refuses clamp writes while a swap is pending, and the commit
+    // itself is the only write of its cycle
+    e_staged_held : assume (!staged_locked || clamp_staged == past_staged);
+
+    // chg_adapt saturates every engine write to the clamps in force
+    e_engine_in_clamps : assume (!eng_wr.valid || lane_in_clamps(eng_wr.coef, clamp_force));
+  end
+
+  // ==========================================================================
+  // Swaps seen at the ports
+  // ==========================================================================
+
+  always_comb begin
+    f_pending_as_requested :
+    assert (swap_pending == expected_pending && commit_pending == expected_commit);
+
+    f_done_at_swap : assert (!observed || (swap_done == swap_due && commit_done == commit_due));
+
+    f_active_at_swap_only : assert (!observed || swap_due || active == past_active);
+
+    f_swap_takes_shadow : assert (!observed || !swap_due || commit_due || active == past_shadow);
+
+    f_clamps_at_commit_only : assert (!observed || commit_due || clamp_force == past_clamp_force);
+
+    // Without it the induction step starts from a commit pending with no
+    // swap pending, where the staged clamps are free to change.
+    f_commit_within_swap : assert (!commit_pending || swap_pending);
+  end
+
+  // ==========================================================================
+  // Reachability
+  // ==========================================================================
+
+  always_comb begin
+    c_commit_swap : cover (commit_done);
+
+    c_engine_swap : cover (swap_done && !commit_done && active != past_active);
+
+    c_commit_saturates : cover (commit_done && active != past_shadow);
+  end
+
+endmodule
