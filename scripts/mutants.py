@@ -1,0 +1,249 @@
+#!/usr/bin/env python3
+# ============================================================================
+# mutants.py : draw and run deliberate one-line RTL faults
+# ============================================================================
+"""Draw and run the mutant table.
+
+The faults in the table are deliberate test bugs. Each is applied to a copy of
+the RTL in the build folder, never to rtl/, and the named test must fail on
+it. A failure counts as a kill only when the simulator itself reports an
+error (a check, an assertion or the testbench's cycle watchdog); a build error
+or a wall-clock time-out is not a kill.
+
+draw: picks lines with shuf, half in control logic, and one operator from the
+fixed list for each, and appends rows to the table. Rows are never rewritten.
+run: applies each enabled row to a copy and runs its test.
+"""
+
+import argparse
+import csv
+import os
+import re
+import shutil
+import subprocess
+import sys
+import zlib
+
+# fixed operator list: (name, pattern, replacement)
+OPERATORS = [
+    ("eq-to-ne", r"==", "!="),
+    ("ne-to-eq", r"!=", "=="),
+    ("and-to-or", r"&&", "||"),
+    ("or-to-and", r"\|\|", "&&"),
+    ("add-to-sub", r"(?<=\w|\)|\]) \+ (?=\w|\(|\{)", " - "),
+    ("sub-to-add", r"(?<=\w|\)|\]) - (?=\w|\(|\{)", " + "),
+    ("gt-to-ge", r"(?<=\s)>(?=\s)", ">="),
+    ("ge-to-gt", r"(?<=\s)>=(?=\s)", ">"),
+    ("lt-to-le", r"(?<=\s)<(?=\s)", "<="),
+    ("one-to-zero", r"1'b1", "1'b0"),
+    ("zero-to-one", r"1'b0", "1'b1"),
+    ("ashr-to-shr", r">>>", ">>"),
+    ("drop-not", r"!(?=[\w(])", ""),
+    ("drop-invert", r"~(?=[\w(])", ""),
+]
+
+CONTROL_HINTS = re.compile(r"\bif\b|\bcase\b|==|!=|&&|\|\||\bstate\b|<= 1'b|valid|pending|busy|start|enable")
+SKIP = re.compile(r"^\s*(//|`|for \(genvar|assert|assume|cover|a_\w+\s*:|else \$error|\$error|localparam|parameter|typedef|"
+                  r"input|output|logic|module|endmodule|import|default)")
+
+FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test"]
+
+
+def unit_of(path):
+    name = os.path.basename(path)[len("chg_"):-len(".sv")]
+    return {"lane_fir": "correct", "regs_counters": "regs", "error_norm": "error"}.get(name, name)
+
+
+def first_match(pattern, code):
+    # a match inside a width cast such as (W + 1)'(x) changes a width, not logic
+    for match in re.finditer(pattern, code):
+        rest = code[match.end():]
+        close = rest.find(")")
+        if close >= 0 and rest[close + 1:close + 2] == "'" and "(" not in rest[:close]:
+            continue
+        return match
+    return None
+
+
+def candidates(path):
+    with open(path) as handle:
+        lines = handle.read().split("\n")
+    found = []
+    in_reset = False
+    for index, line in enumerate(lines):
+        if "`ifndef SYNTHESIS" in line:
+            break
+        code = line.split("//", 1)[0]
+        if re.search(r"if \(!rst_n\)", code):
+            in_reset = True
+            continue
+        if in_reset and re.search(r"\bend\b", code):
+            in_reset = False
+            continue
+        if in_reset or not code.strip() or SKIP.match(code):
+            continue
+        for name, pattern, _ in OPERATORS:
+            if first_match(pattern, code):
+                kind = "control" if CONTROL_HINTS.search(code) else "data"
+                found.append((index + 1, kind))
+                break
+    return found
+
+
+def shuffled(items, count, seed_name):
+    text = "\n".join(items) + "\n"
+    source = f"/tmp/mutant_seed_{zlib.crc32(seed_name.encode()):08x}"
+    with open(source, "wb") as handle:
+        handle.write((seed_name.encode() * 4096)[:65536])
+    result = subprocess.run(["shuf", "-n", str(count), f"--random-source={source}"], input=text,
+                            capture_output=True, text=True, check=True)
+    return [line for line in result.stdout.split("\n") if line]
+
+
+def draw(args):
+    rows = read_table(args.table)
+    taken = {(row["file"], row["line"]) for row in rows}
+    pools = {"control": [], "data": []}
+    for path in args.files:
+        for line, kind in candidates(path):
+            if (path, str(line)) not in taken:
+                pools[kind].append(f"{path}:{line}")
+    half = args.count // 2
+    picks = [(entry, "control") for entry in shuffled(pools["control"], half, args.seed_name + "-control")]
+    picks += [(entry, "data") for entry in shuffled(pools["data"], args.count - half, args.seed_name + "-data")]
+    next_id = 1 + max([int(row["id"][1:]) for row in rows] or [0])
+    for entry, kind in picks:
+        path, line = entry.rsplit(":", 1)
+        with open(path) as handle:
+            text = handle.read().split("\n")[int(line) - 1]
+        code = text.split("//", 1)[0]
+        applicable = [op for op in OPERATORS if first_match(op[1], code)]
+        name, pattern, replacement = applicable[zlib.crc32(entry.encode()) % len(applicable)]
+        match = first_match(pattern, code)
+        new = code[:match.start()] + replacement + code[match.end():] + text[len(code):]
+        rows.append({"id": f"M{next_id:02d}", "unit": unit_of(path), "file": path, "line": line, "kind": kind,
+                     "operator": name, "old": text.strip(), "new": new.strip(),
+                     "test": args.tests.get(unit_of(path), "")})
+        next_id += 1
+    write_table(args.table, rows)
+
+
+def read_table(path):
+    if not os.path.exists(path):
+        return []
+    with open(path) as handle:
+        return [row for row in csv.DictReader(line for line in handle if not line.startswith("#"))]
+
+
+HEADER = ("# Deliberate test bugs: one-line RTL faults, each applied to a copy of the RTL\n"
+          "# in the build folder and run against its test, which must fail. Drawn by\n"
+          "# scripts/mutants.py draw; rows are only added.\n")
+
+
+def write_table(path, rows):
+    with open(path, "w", newline="") as handle:
+        handle.write(HEADER)
+        writer = csv.DictWriter(handle, fieldnames=FIELDS)
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def flatten(filelist, seen=None):
+    words = []
+    with open(filelist) as handle:
+        for line in handle:
+            line = line.split("//", 1)[0].strip()
+            for word in line.split():
+                if word == "-f":
+                    continue
+                if word.endswith(".f"):
+                    words += flatten(word)
+                else:
+                    words.append(word)
+    return words
+
+
+def run(args):
+    rows = read_table(args.table)
+    enabled = set(args.units.split(",")) if args.units else None
+    survivors = []
+    killed = 0
+    ran = 0
+    for row in rows:
+        if enabled is not None and row["unit"] not in enabled:
+            print(f"{row['id']} {row['unit']:8s} not yet in CI (unit tests pending)")
+            continue
+        work = os.path.abspath(os.path.join(args.out, row["id"]))
+        shutil.rmtree(work, ignore_errors=True)
+        shutil.copytree("rtl", os.path.join(work, "rtl"))
+        target = os.path.join(work, row["file"])
+        with open(target) as handle:
+            lines = handle.read().split("\n")
+        index = int(row["line"]) - 1
+        if lines[index].strip() != row["old"]:
+            sys.exit(f"{row['id']}: line {row['line']} of {row['file']} no longer reads as in the table")
+        lines[index] = lines[index].replace(row["old"], row["new"])
+        with open(target, "w") as handle:
+            handle.write("\n".join(lines))
+        build, test, seed_name, *plusargs = row["test"].split()
+        filelist = os.path.join(work, "files.f")
+        with open(filelist, "w") as handle:
+            for word in flatten(args.filelist):
+                if word.startswith("+incdir+rtl"):
+                    word = "+incdir+" + os.path.join(work, word[len("+incdir+"):])
+                elif word.startswith("rtl/"):
+                    word = os.path.join(work, word)
+                handle.write(word + "\n")
+        seed = zlib.crc32(seed_name.encode()) & 0x7FFFFFFF
+        cfg = "CFG_DEFAULT" if build == "default" else "CFG_" + build.upper()
+        command = args.command.format(filelist=filelist, top="tb", cfg=cfg, seed=seed, seed_name=seed_name,
+                                      test=test, plusargs=" ".join(plusargs))
+        try:
+            result = subprocess.run(command, shell=True, capture_output=True, text=True, timeout=args.timeout)
+            output = result.stdout + result.stderr
+            code = result.returncode
+        except subprocess.TimeoutExpired:
+            output, code = "wall-clock time-out", None
+        with open(os.path.join(work, "output.txt"), "w") as handle:
+            handle.write(command + "\n" + output)
+        ran += 1
+        reported = code not in (0, None) and re.search(r"\bError\b|\$error|FAIL|watchdog|[Aa]ssert", output)
+        built = "syntax error" not in output.lower() and "elaboration" not in output.lower()
+        if reported and built:
+            killed += 1
+            print(f"{row['id']} {row['unit']:8s} killed by {row['test']}")
+        else:
+            reason = "time-out" if code is None else ("build error" if not built else "survived")
+            survivors.append(row["id"])
+            print(f"{row['id']} {row['unit']:8s} NOT killed ({reason}) by {row['test']}")
+    print(f"mutants: {killed} of {ran} killed")
+    sys.exit(1 if survivors or ran == 0 else 0)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    sub = parser.add_subparsers(dest="action", required=True)
+    draw_parser = sub.add_parser("draw")
+    draw_parser.add_argument("--table", required=True)
+    draw_parser.add_argument("--count", type=int, default=30)
+    draw_parser.add_argument("--seed-name", default="chegutu")
+    draw_parser.add_argument("--test", action="append", default=[], help="unit=build test seed_name")
+    draw_parser.add_argument("files", nargs="+")
+    run_parser = sub.add_parser("run")
+    run_parser.add_argument("--table", required=True)
+    run_parser.add_argument("--out", required=True)
+    run_parser.add_argument("--filelist", default="dv/tb/tb.f")
+    run_parser.add_argument("--units", default="")
+    run_parser.add_argument("--timeout", type=int, default=600)
+    run_parser.add_argument("--jobs", type=int, default=1)
+    run_parser.add_argument("--command", required=True)
+    args = parser.parse_args()
+    if args.action == "draw":
+        args.tests = dict(item.split("=", 1) for item in args.test)
+        draw(args)
+    else:
+        run(args)
+
+
+if __name__ == "__main__":
+    main()
