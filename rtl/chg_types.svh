@@ -138,6 +138,7 @@ typedef struct packed {
   logic                                  gear;
   logic                                  armed;
   logic                                  swap_pending;
+  logic                                  commit_pending;
   logic                                  engine_owns;
   logic                                  seq_busy;
   logic [3:0]                            bad_run;
