@@ -207,7 +207,7 @@ Bits     Field            Description
 20:16    BLOCK_LOG2       n of the current block
 =======  ===============  ===================================================
 
-In reset BLOCK_ENABLED is 0 and BLOCK_LOG2 is 12, the acquisition reset value.
+In reset BLOCK_ENABLED is 0 and BLOCK_LOG2 is 14, the acquisition reset value.
 
 5.5 IRQ_STATUS (0x010, W1C) and IRQ_ENABLE (0x014, RW)
 ------------------------------------------------------
@@ -282,23 +282,34 @@ GUARD      31:16    ACQ_UPDATES      64     updates before tracking
 5.9 GEAR_ACQ (0x040) and GEAR_TRK (0x060), RW
 ---------------------------------------------
 
-Each gear has seven words. Offset 0x1C of each gear is not mapped.
+Each gear has seven words. Offset 0x1C of each gear is not mapped. The reset
+values of the default build are given below.
 
 ======  =======  ============  =========  =========  ==========================
 Offset  Bits     Field         ACQ reset  TRK reset  Use
 ======  =======  ============  =========  =========  ==========================
-0x00    4:0      BLOCK_LOG2    12         16         n, limited to 8 to 24
-0x00    10:8     UP_RUN        3          3          same signs to raise q
+0x00    4:0      BLOCK_LOG2    14         16         n, limited to 8 to 24
+0x00    10:8     UP_RUN        2          3          same signs to raise q
 0x00    20:16    LEAK_SHIFT    0          0          0 disables leakage
-0x04    4:0      Q_MIN (K)     0          0          step bounds of K
-0x04    12:8     Q_MAX (K)     10         0
-0x04    20:16    Q_INIT (K)    6          0
-0x08                                                 same for G
-0x0C                                                 same for S
-0x10                                                 same for B
+0x04    4:0      Q_MIN         2          0          step bounds of K
+0x04    12:8     Q_MAX         12         0
+0x04    20:16    Q_INIT        8          0
+0x08    4:0      Q_MIN         5          2          step bounds of G
+0x08    12:8     Q_MAX         11         2
+0x08    20:16    Q_INIT        8          2
+0x0C    4:0      Q_MIN         6          3          step bounds of S
+0x0C    12:8     Q_MAX         11         3
+0x0C    20:16    Q_INIT        7          3
+0x10    4:0      Q_MIN         0          0          step bounds of B
+0x10    12:8     Q_MAX         3          0
+0x10    20:16    Q_INIT        0          0
 0x14    31:0     GOOD_BOUND    L<<(C-1)   L<<(C-1)   guard metric bound
 0x18    31:0     REVERT_BOUND  L<<(C+2)   L<<(C+2)   guard metric bound
 ======  =======  ============  =========  =========  ==========================
+
+In other builds the step bounds of G, S and B are those of the default build
+plus C - 18, and all step bounds are limited to 0 to C - 2. BLOCK_LOG2,
+UP_RUN, LEAK_SHIFT and the step bounds of K are the same in every build.
 
 5.10 COUNTERS (0x080 to 0x0AC, RO)
 ----------------------------------

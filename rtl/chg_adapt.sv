@@ -45,7 +45,7 @@ module chg_adapt #(
 
   localparam logic GEAR_ACQ = 1'b0;
   localparam logic GEAR_TRK = 1'b1;
-  localparam logic [Q_W-1:0] Q_RESET = chg_pkg::STEP_ACQ_RESET.q_init;
+  localparam chg_pkg::gear_cfg_t GEAR_RESET = chg_pkg::gear_reset(CFG, 1'b0);
   localparam logic [RUN_W:0] RUN_ONE = (RUN_W + 1)'(1);
 
   typedef logic signed [ERR_W-1:0] error_t;
@@ -218,7 +218,7 @@ module chg_adapt #(
     if (!rst_n) begin
       for (int lane = 0; lane < LANES; lane++) begin
         for (int field = 0; field < FIELDS; field++) begin
-          step_q[lane][field]     <= Q_RESET;
+          step_q[lane][field]     <= GEAR_RESET.step[field].q_init;
           step_down[lane][field]  <= 1'b0;
           step_known[lane][field] <= 1'b0;
           step_run[lane][field]   <= '0;

@@ -205,21 +205,43 @@ package chg_pkg;
   // Reset values of the settings
   // ==========================================================================
 
-  localparam step_cfg_t STEP_ACQ_RESET = '{q_min: 5'd0, q_max: 5'd10, q_init: 5'd6};
-  localparam step_cfg_t STEP_TRK_RESET = '{q_min: 5'd0, q_max: 5'd0, q_init: 5'd0};
+  // Step bounds of the default build (q_min, q_max, q_init) for K, G, S, B.
+  // The tap fields scale with the coefficient width of other builds.
+  localparam int STEP_ACQ_BASE[NUM_FIELDS][3] = '{'{2, 12, 8}, '{5, 11, 8}, '{6, 11, 7}, '{0, 3, 0}};
+  localparam int STEP_TRK_BASE[NUM_FIELDS][3] = '{'{0, 0, 0}, '{2, 2, 2}, '{3, 3, 3}, '{0, 0, 0}};
+  localparam int STEP_BASE_COEF_W             = 18;
 
-  localparam int ACQ_BLOCK_LOG2_RESET = 12;
+  localparam int ACQ_BLOCK_LOG2_RESET = 14;
   localparam int TRK_BLOCK_LOG2_RESET = 16;
-  localparam int UP_RUN_RESET         = 3;
+  localparam int UP_RUN_RESET         = 2;
+  localparam int TRK_UP_RUN_RESET     = 3;
   localparam int LEAK_SHIFT_RESET     = 0;
+
+  function automatic logic [Q_W-1:0] step_limit(chg_cfg_t cfg, int value);
+    int limited;
+    limited = value;
+    if (limited < 0) limited = 0;
+    if (limited > int'(cfg.coef_w) - 2) limited = int'(cfg.coef_w) - 2;
+    return Q_W'(limited);
+  endfunction
+
+  function automatic step_cfg_t step_reset(chg_cfg_t cfg, bit tracking, int field);
+    step_cfg_t step;
+    int        shift;
+    shift        = (field == FIELD_K) ? 0 : int'(cfg.coef_w) - STEP_BASE_COEF_W;
+    step.q_min   = step_limit(cfg, (tracking ? STEP_TRK_BASE[field][0] : STEP_ACQ_BASE[field][0]) + shift);
+    step.q_max   = step_limit(cfg, (tracking ? STEP_TRK_BASE[field][1] : STEP_ACQ_BASE[field][1]) + shift);
+    step.q_init  = step_limit(cfg, (tracking ? STEP_TRK_BASE[field][2] : STEP_ACQ_BASE[field][2]) + shift);
+    return step;
+  endfunction
 
   function automatic gear_cfg_t gear_reset(chg_cfg_t cfg, bit tracking);
     gear_cfg_t gear;
     gear.block_log2 = SHIFT_W'(tracking ? TRK_BLOCK_LOG2_RESET : ACQ_BLOCK_LOG2_RESET);
-    gear.up_run     = RUN_W'(UP_RUN_RESET);
+    gear.up_run     = RUN_W'(tracking ? TRK_UP_RUN_RESET : UP_RUN_RESET);
     gear.leak_shift = SHIFT_W'(LEAK_SHIFT_RESET);
     for (int field = 0; field < NUM_FIELDS; field++) begin
-      gear.step[field] = tracking ? STEP_TRK_RESET : STEP_ACQ_RESET;
+      gear.step[field] = step_reset(cfg, tracking, field);
     end
     gear.good_bound   = BOUND_W'(cfg.lanes) << (err_frac(cfg) - 5);
     gear.revert_bound = BOUND_W'(cfg.lanes) << (err_frac(cfg) - 2);

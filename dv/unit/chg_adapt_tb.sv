@@ -274,7 +274,7 @@ module chg_adapt_tb #(
   function automatic void model_reset();
     for (int lane = 0; lane < MAX_LANES; lane++)
       for (int field = 0; field < 4; field++) begin
-        step_q[lane][field]    = int'(STEP_ACQ_RESET.q_init);
+        step_q[lane][field]    = int'(gear_reset(CFG, 1'b0).step[field].q_init);
         step_last[lane][field] = 0;
         step_run[lane][field]  = 0;
       end
@@ -663,6 +663,9 @@ module chg_adapt_tb #(
   // Closed loops
   // ==========================================================================
 
+  // wide step range of the closed-loop cases, independent of the reset gears
+  localparam step_cfg_t LOOP_STEP = '{q_min: 5'd0, q_max: 5'd10, q_init: 5'd6};
+
   function automatic void loop_settings(int up_run, int leak_shift);
     for (int index = 0; index < 2; index++) begin
       gear_cfg[index].up_run       = RUN_W'(up_run);
@@ -670,7 +673,7 @@ module chg_adapt_tb #(
       gear_cfg[index].good_bound   = '1;
       gear_cfg[index].revert_bound = '1;
       for (int field = 0; field < 4; field++)
-        gear_cfg[index].step[field] = STEP_ACQ_RESET;
+        gear_cfg[index].step[field] = LOOP_STEP;
     end
     for (int field = 0; field < 4; field++) begin
       clamp_force[field].min = C'(COEF_MIN);
