@@ -275,14 +275,15 @@ Pass 1 sums over the lanes and forms the block figures.
 
    norm(v) = sat(trunc(v, L(P) - EF))        (defined when P > 0)
 
-   nP = norm(P)    nL = norm(A_lag)    nR = norm(A_pair)    nX = norm(X)
+   nP = norm(P)    nL = norm(A_lag)    nR = norm(A_pair)    nX = norm(X >>> LB)
 
-   D  = nP * nX - 2 * (LANES - 1) * nL * nR
+   D  = ((nP * nX) << LB) - 2 * (LANES - 1) * nL * nR
    b_freeze   = abs(D) < (((LANES - 1) * nP * nP) >> BFREEZE_SHIFT)
    d_negative = D < 0
 
 D is the sensitivity of the bandwidth error to B, scaled by (LANES - 1) and
-2^(2*EF). When P <= 0 the block is frozen for low power, and nP, nL, nR, nX,
+2^(2*EF). X sums LANES - 1 lane positions, so it is scaled down by LB before
+normalization to keep nX within the error range. When P <= 0 the block is frozen for low power, and nP, nL, nR, nX,
 D, b_freeze, d_negative and the errors e_g, e_s and e_b of pass 2 are all
 zero.
 
@@ -329,9 +330,18 @@ Pass 2 forms the errors of lanes 0 to LANES-1 in order.
 
    e_k = sat(trunc(mean[m] - A_mean, n - KF))
    e_g = norm(pw[m] - P)
-   e_s = norm(pr[m] - pr[m-1])
+   s   = norm(pr[m] - pr[m-1])
+   h   = norm(pw[m+1] - pw[m-1])
+   e_s = sat(trunc(nP * s - ((nR * h) >>> 1), EF))
    a   = norm(lg[m] - A_lag)
    e_b = sat(trunc(nP * a - nL * e_g, EF))
+
+The pair difference of lane m also holds the gain errors of its neighbors,
+(g[m+1] - g[m-1]) times the lag-one product, which on low-band inputs
+outweighs the skew term. e_s removes it by cross-multiplication with the
+power difference of the neighbors, in the same way as e_b removes the gain
+part of the lag product. With two lanes both neighbors are one lane and h is
+zero.
 
 The errors are streamed whether or not the block qualified, with ``last``
 set on lane LANES-1.
