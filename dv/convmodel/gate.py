@@ -1,0 +1,430 @@
+#!/usr/bin/env python3
+# ============================================================================
+# gate.py : closed-loop algorithm gate on the C model
+# ============================================================================
+
+import argparse
+import hashlib
+import json
+import os
+import subprocess
+import sys
+import time
+
+import numpy as np
+
+import convmodel as cm
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+ROOT = os.path.normpath(os.path.join(HERE, "..", ".."))
+
+# register offsets, kept equal to the software header
+CTRL = 0x008
+QUAL = 0x024
+GUARD = 0x02C
+GEAR_ACQ = 0x040
+GEAR_TRK = 0x060
+BANK_SHADOW = 0x900
+
+VERDICT_QUALIFIED = 0x040
+VERDICT_B_FREEZE = 0x080
+VERDICT_D_NEGATIVE = 0x100
+VERDICT_REVERT = 0x400
+REASON_COHERENT = 0x020
+STATUS_GEAR = 0x008
+
+BUILDS = {"default": (8, 12, 18), "b2w14c20": (2, 14, 20), "b16w14c20": (16, 14, 20),
+          "b2w8c14": (2, 8, 14), "b16w8c14": (16, 8, 14), "b4w14c20": (4, 14, 20)}
+
+TAIL_WORDS = 1 << 16
+
+# ============================================================================
+# Gears
+# ============================================================================
+
+# Proposed defaults. Step bounds are (q_min, q_max, q_init) per field K, G,
+# S, B. Guard bounds are multiples of LANES << (COEF_W - 1).
+PROPOSED = {
+    "acq": {"block_log2": 14, "up_run": 2, "leak": 0,
+            "steps": [(2, 12, 8), (5, 11, 8), (6, 11, 7), (0, 3, 0)], "good": 1, "revert": 8},
+    "trk": {"block_log2": 16, "up_run": 3, "leak": 0,
+            "steps": [(0, 0, 0), (2, 2, 2), (3, 3, 3), (0, 0, 0)], "good": 1, "revert": 8},
+    "acq_updates": 64, "revert_count": 4, "bfreeze_shift": 6,
+    "low_power": 4, "degen_shift": 6, "coh_shift": 4, "mean_shift": 2,
+}
+
+
+def gear_writes(gears, lanes, coef_w):
+    """Register writes of a gear set. Step exponents are given for COEF_W 18
+    and move with COEF_W, because the mismatch in field LSB scales with it."""
+    writes = []
+    unit = lanes << (coef_w - 1)
+    shift = coef_w - 18
+    scale = lambda q: min(max(q + shift, 0), coef_w - 2)
+    for base, name in ((GEAR_ACQ, "acq"), (GEAR_TRK, "trk")):
+        gear = gears[name]
+        writes.append((base, gear["block_log2"] | (gear["up_run"] << 8) | (gear["leak"] << 16)))
+        for field, (q_min, q_max, q_init) in enumerate(gear["steps"]):
+            writes.append((base + 4 + 4 * field,
+                           scale(q_min) | (scale(q_max) << 8) | (scale(q_init) << 16)))
+        writes.append((base + 0x14, int(gear["good"] * unit) & 0xFFFFFFFF))
+        writes.append((base + 0x18, int(gear["revert"] * unit) & 0xFFFFFFFF))
+    writes.append((GUARD, gears["revert_count"] | (gears["bfreeze_shift"] << 8)
+                   | (gears["acq_updates"] << 16)))
+    writes.append((QUAL, (gears["low_power"] & 0x3F) | (gears["degen_shift"] << 8)
+                   | (gears["coh_shift"] << 16) | (gears["mean_shift"] << 24)))
+    return writes
+
+
+# ============================================================================
+# Cases
+# ============================================================================
+
+def level_for(c_factor, width):
+    """Noise level in dBFS whose mean-removed power sum has leading-one factor c."""
+    return 10 * np.log10(c_factor * 2.0 ** (2 * width - 8) / (2.0 ** (2 * width - 3)))
+
+
+def gate_cases():
+    cases = []
+    tone = "tone:%.10f@-1" % (3297 / 65536)
+    for build in ("b2w14c20", "default", "b16w14c20"):
+        lanes = BUILDS[build][0]
+        for tag, signal in (("band", "noise:0.02:0.08@-16"), ("low", "noise:0:0.05@-16"),
+                            ("tone", tone)):
+            cases.append({"name": f"{tag}-{lanes}", "build": build, "signal": signal})
+    for c_factor in (1.05, 1.3, 1.55, 1.8, 1.95):
+        level = level_for(c_factor, 12)
+        cases.append({"name": f"level-c{c_factor:.2f}", "build": "default",
+                      "signal": f"noise:0.02:0.08@{level:.3f}"})
+    cases.append({"name": "plan-a-coherent", "build": "default", "mismatch_scale": 0.0,
+                  "signal": "noise:0:0.5@-16,tone:0.0625@-26", "expect": "frozen"})
+    cases.append({"name": "plan-b-flat", "build": "default", "signal": "noise:0:0.373@-16",
+                  "expect": "report"})
+    for sign, band in (("dpos", "noise:0:0.08@-16"), ("dneg", "noise:0:0.28@-16")):
+        for preset in (512, -512):
+            cases.append({"name": f"plan-c-{sign}-b{preset:+d}", "build": "default",
+                          "mismatch_scale": 0.0, "signal": band, "preset_b": (3, preset),
+                          "expect": "b_moves"})
+    for tag, signal in (("band", "noise:0.02:0.08@-16"), ("low", "noise:0:0.05@-16"),
+                        ("tone", tone)):
+        cases.append({"name": f"long-{tag}-8", "build": "default", "signal": signal,
+                      "words": 1 << 23})
+    return cases
+
+
+def make_case(spec, words):
+    lanes, width, coef_w = BUILDS[spec["build"]]
+    build = cm.Build(lanes, width, coef_w)
+    mismatch = cm.Mismatch.draw(spec.get("mismatch_seed", "kestrel"), lanes, width,
+                                spec.get("mismatch_scale", 1.0))
+    return cm.Case(build, mismatch, cm.Signal.parse(spec["signal"]), words,
+                   spec.get("signal_seed", "heron"))
+
+
+# ============================================================================
+# Runs
+# ============================================================================
+
+def build_driver(build_dir, model):
+    tag = hashlib.sha256(os.path.abspath(model).encode()).hexdigest()[:8]
+    binary = os.path.join(build_dir, f"gate_driver_{tag}")
+    sources = [os.path.join(HERE, "gate_driver.c"), model]
+    if not os.path.exists(binary) or any(os.path.getmtime(s) > os.path.getmtime(binary)
+                                         for s in sources):
+        subprocess.run(["gcc", "-std=c99", "-O2", "-Wall", "-Wextra",
+                        "-I" + os.path.join(ROOT, "include"),
+                        "-I" + os.path.join(ROOT, "dv", "model"),
+                        "-o", binary] + sources + ["-lm"], check=True)
+    return binary
+
+
+def parse_blocks(text, lanes):
+    blocks = []
+    for line in text.splitlines():
+        items = line.split()
+        if not items or items[0] != "block":
+            continue
+        row = {"index": int(items[1]), "clock": int(items[3]), "verdict": int(items[5], 16),
+               "metric": int(items[7]), "status": int(items[9], 16), "c": float(items[11]),
+               "dnorm": float(items[13])}
+        for prefix in "AN":
+            for field in cm.FIELDS:
+                at = items.index(prefix + field)
+                row[prefix + field] = np.array(items[at + 1:at + 1 + lanes], dtype=np.int64)
+        if "EK" in items:
+            for field in cm.FIELDS:
+                at = items.index("E" + field)
+                row["E" + field] = np.array(items[at + 1:at + 1 + lanes], dtype=np.int64)
+        blocks.append(row)
+    return blocks
+
+
+def bank_of(row, prefix):
+    return {field: row[prefix + field] for field in cm.FIELDS}
+
+
+def centred(values):
+    values = np.asarray(values, float)
+    return values - values.mean()
+
+
+def field_error(bank, optimum, field):
+    return float(np.sqrt(np.mean((centred(bank[field]) - centred(optimum[field])) ** 2)))
+
+
+def prepare(case, spec, lane_file):
+    """Lane file and the normal equations of the least-squares fit."""
+    fit_file = lane_file[:-4] + ".fit.json"
+    signature = json.dumps(spec, sort_keys=True) + str(case.words)
+    if os.path.exists(fit_file) and os.path.exists(lane_file):
+        with open(fit_file) as handle:
+            saved = json.load(handle)
+        if saved.get("signature") == signature and "equations" in saved:
+            samples, _, _ = cm.read_lanes(lane_file)
+            return samples, [(np.array(g), np.array(c)) for g, c in saved["equations"]]
+    ideal = case.lane_samples()
+    samples, over = cm.quantize(ideal, case.build.width)
+    cm.write_lanes(lane_file, samples, over, case.build.width)
+    equations = cm.normal_equations(ideal, case.reference(), case.build)
+    with open(fit_file, "w") as handle:
+        json.dump({"signature": signature,
+                   "equations": [(g.tolist(), c.tolist()) for g, c in equations]}, handle)
+    return samples, equations
+
+
+def run_case(spec, args, driver, gears):
+    lanes, width, coef_w = BUILDS[spec["build"]]
+    words = spec.get("words", args.words)
+    clocks = spec.get("clocks", words)
+    case = make_case(spec, words)
+    tag = spec["name"]
+    lane_file = os.path.join(args.build_dir, f"{tag}.bin")
+    out_file = os.path.join(args.build_dir, f"{tag}.out")
+    started = time.time()
+
+    # converter model and optimum, cached per case
+    samples, equations = prepare(case, spec, lane_file)
+
+    # engine
+    writes = gear_writes(gears, lanes, coef_w) if gears else []
+    if "preset_b" in spec:
+        lane, value = spec["preset_b"]
+        writes.append((BANK_SHADOW + 0x10 * lane + 12, value & 0xFFFFFFFF))
+        writes.append((CTRL, 0x100))
+    command = [driver, str(lanes), str(width), str(coef_w), lane_file, "-e", "-x",
+               "-n", str(clocks), "-o", out_file, "-t", str(TAIL_WORDS)]
+    for addr, data in writes:
+        command += ["-w", f"0x{addr:03x}=0x{data:08x}"]
+    run = subprocess.run(command, capture_output=True, text=True, check=True)
+    if run.stderr:
+        print(run.stderr, file=sys.stderr)
+    blocks = parse_blocks(run.stdout, lanes)
+    tail, _, _ = cm.read_lanes(out_file)
+
+    # qualified blocks and the B freeze
+    qualified = [b for b in blocks if b["verdict"] & VERDICT_QUALIFIED]
+    frozen_b = [b for b in qualified if b["verdict"] & VERDICT_B_FREEZE]
+    final = bank_of(blocks[-1], "N")
+    b_moved = any(np.any(b["NB"] != blocks[0]["AB"]) for b in blocks)
+
+    # least-squares optimum, and the fit of K, G and S around the engine's B
+    hold_b = case.signal.is_tone() or not b_moved
+    full = cm.solve_bank(equations, case.build, np.zeros(lanes) if case.signal.is_tone() else None)
+    optimum = cm.solve_bank(equations, case.build, final["B"].astype(float))
+    reset = cm.zero_bank(lanes)
+    if "preset_b" in spec:
+        reset["B"][spec["preset_b"][0]] = spec["preset_b"][1]
+
+    # coefficient spurs (no quantization) and output spurs
+    coef = {"before": cm.spur_analytic(case, reset)["spur_db"],
+            "after": cm.spur_analytic(case, final)["spur_db"],
+            "optimum": cm.spur_analytic(case, cm.round_bank(full, case.build))["spur_db"]}
+    periodic = case.signal.is_tone() or len(tail) % case.words == 0
+    window = "rect" if periodic else "blackmanharris"
+    segment = len(tail) * lanes if window == "rect" else 1 << 16
+    first = clocks - 7 - len(tail)
+    window_of = lambda start, count: np.take(samples, np.arange(start, start + count),
+                                             axis=0, mode="wrap")
+    segment_in = window_of(first, len(tail))
+    opt_out, _ = cm.correct_fixed(window_of(first - 1, len(tail) + 2),
+                                  cm.round_bank(full, case.build), case.build)
+    opt_out = opt_out[1:-1]
+    exact = 0
+    for prefix in "AN":
+        check, _ = cm.correct_fixed(window_of(clocks - 7 - 65, 66),
+                                    bank_of(blocks[-1], prefix), case.build)
+        exact = max(exact, int(np.all(check[1:-1] == tail[-64:], axis=1).sum()))
+    measure = lambda out: cm.measure_spur(out, case.signal, segment, window)
+    spur_out = {"before": measure(segment_in), "after": measure(tail), "optimum": measure(opt_out)}
+
+    # convergence of the output-equivalent spur
+    floor = 10 ** (spur_out["optimum"]["spur_db"] / 10) - 10 ** (coef["optimum"] / 10)
+    floor = max(floor, 0.0)
+    track = []
+    for row in blocks:
+        value = 10 ** (cm.spur_analytic(case, bank_of(row, "A"))["spur_db"] / 10)
+        track.append((row["clock"], 10 * np.log10(value + floor), 10 * np.log10(value)))
+    track = np.array(track)
+    quarter = max(1, len(track) // 4)
+    steady = np.median(track[-quarter:, 1])
+    steady_coef = np.median(track[-quarter:, 2])
+    outside = np.nonzero(track[:, 1] > steady + 1.0)[0]
+    converge = int(track[outside[-1] + 1, 0]) if len(outside) and outside[-1] + 1 < len(track) \
+        else (int(track[0, 0]) if not len(outside) else None)
+    outside_coef = np.nonzero(track[:, 2] > steady_coef + 1.0)[0]
+    converge_coef = int(track[outside_coef[-1] + 1, 0]) \
+        if len(outside_coef) and outside_coef[-1] + 1 < len(track) \
+        else (int(track[0, 0]) if not len(outside_coef) else None)
+
+    # applied B directions against the rule of the specification
+    rule_checked = rule_broken = 0
+    for row in qualified:
+        if row["verdict"] & VERDICT_B_FREEZE or "EB" not in row:
+            continue
+        negate = -1 if row["verdict"] & VERDICT_D_NEGATIVE else 1
+        for lane in range(lanes):
+            error = row["EB"][lane]
+            if error == 0:
+                continue
+            applied = np.sign(row["NB"][lane] - row["AB"][lane])
+            if applied == 0:
+                continue
+            rule_checked += 1
+            rule_broken += applied != -np.sign(error) * negate
+
+    metrics = {}
+    for gear in (0, 1):
+        values = [b["metric"] for b in qualified if ((b["status"] & STATUS_GEAR) != 0) == gear]
+        if values:
+            half = values[len(values) // 2:]
+            metrics["acq" if gear == 0 else "trk"] = (float(np.median(half)), float(max(half)))
+
+    result = {
+        "name": tag, "build": spec["build"], "lanes": lanes, "signal": spec["signal"],
+        "blocks": len(blocks), "qualified": len(qualified), "b_frozen": len(frozen_b),
+        "b_held": hold_b, "c": float(np.mean([b["c"] for b in blocks[1:]])),
+        "dnorm": float(np.median([b["dnorm"] for b in blocks[1:]])),
+        "reverts": sum(1 for b in blocks if b["verdict"] & VERDICT_REVERT),
+        "coherent": sum(1 for b in blocks if b["verdict"] & REASON_COHERENT),
+        "error": dict({f: field_error(final, optimum, f) for f in "KGS"},
+                      B=field_error(final, full, "B")),
+        "distance": dict({f: field_error(reset, optimum, f) for f in "KGS"},
+                         B=field_error(reset, full, "B")),
+        "coef_spur": coef, "out_spur": {k: v["spur_db"] for k, v in spur_out.items()},
+        "out_floor": spur_out["optimum"]["floor_db"],
+        "steady": float(steady), "steady_coef": float(steady_coef),
+        "converge": converge, "converge_coef": converge_coef,
+        "seconds": round(time.time() - started, 1), "exact_words": exact, "metrics": metrics,
+        "b_rule": (rule_checked, rule_broken),
+        "final": {f: final[f].tolist() for f in cm.FIELDS},
+        "optimum": {f: np.round(optimum[f], 2).tolist() for f in cm.FIELDS},
+    }
+    if "preset_b" in spec:
+        lane, value = spec["preset_b"]
+        relative = [int(b["AB"][lane] - np.delete(b["AB"], lane).mean()) for b in blocks]
+        result["b_track"] = relative[::max(1, len(relative) // 12)] + [relative[-1]]
+
+        # mean B error of the preset lane against the others, and its z score
+        toward = []
+        for row in qualified:
+            if "EB" in row and not row["verdict"] & VERDICT_B_FREEZE:
+                negate = -1 if row["verdict"] & VERDICT_D_NEGATIVE else 1
+                excess = row["EB"][lane] - np.delete(row["EB"], lane).mean()
+                toward.append(np.sign(value) * np.sign(excess) * negate)
+        toward = np.array(toward, float)
+        result["b_toward"] = (float(toward.mean()), float(toward.mean() * np.sqrt(len(toward))
+                                                         / max(toward.std(), 1e-9)))
+    return result
+
+
+# ============================================================================
+# Report
+# ============================================================================
+
+def verdicts(result):
+    """Failed checks of one case, empty when it passes."""
+    failed = []
+    if result["exact_words"] != 64:
+        failed.append("output words differ from the lane filter")
+    if result["b_rule"][1]:
+        failed.append(f"{result['b_rule'][1]} B updates against the rule")
+    expect = result.get("expect")
+    if expect == "frozen":
+        if result["qualified"] or any(any(result["final"][f]) for f in cm.FIELDS):
+            failed.append("adaptation not frozen")
+        return failed
+    if expect == "b_moves":
+        if result["b_toward"][1] < 3.0:
+            failed.append("B not driven toward the others (z %.1f)" % result["b_toward"][1])
+        return failed
+    if expect == "report":
+        return failed
+    out = result["out_spur"]
+    if out["after"] > out["optimum"] + 1.5:
+        failed.append("spur %.1f dB above the optimum" % (out["after"] - out["optimum"]))
+    if "0.02:0.08" in result["signal"] and out["before"] - out["after"] < 20.0:
+        failed.append("spur reduction %.1f dB" % (out["before"] - out["after"]))
+    return failed
+
+
+def print_row(r):
+    err = r["error"]
+    fmt = lambda v: "-" if v is None else f"{v / 2 ** 20:.2f}M"
+    print(f"{r['name']:<24} {r['lanes']:>2} "
+          f"K {err['K']:7.1f} G {err['G']:7.1f} S {err['S']:7.1f} B {err['B']:7.1f} | "
+          f"coef {r['coef_spur']['before']:6.1f} {r['coef_spur']['after']:6.1f} "
+          f"{r['coef_spur']['optimum']:6.1f} | out {r['out_spur']['before']:6.1f} "
+          f"{r['out_spur']['after']:6.1f} {r['out_spur']['optimum']:6.1f} | "
+          f"t {fmt(r['converge'])} {fmt(r['converge_coef'])} | q {r['qualified']}/{r['blocks']} "
+          f"bf {r['b_frozen']} c {r['c']:.2f} D {r['dnorm']:+.4f}", flush=True)
+
+
+def main():
+    parser = argparse.ArgumentParser(description="closed-loop gate of the C model")
+    parser.add_argument("--build-dir", required=True)
+    parser.add_argument("--words", type=int, default=1 << 21)
+    parser.add_argument("--only", default="", help="comma-separated case name prefixes")
+    parser.add_argument("--gears", choices=("reset", "proposed"), default="proposed")
+    parser.add_argument("--gear-json", help="gear set overriding the proposed one")
+    parser.add_argument("--json", help="write every result here")
+    parser.add_argument("--model", default=os.path.join(ROOT, "dv", "model", "chg_model.c"),
+                        help="model source to link")
+    args = parser.parse_args()
+
+    os.makedirs(args.build_dir, exist_ok=True)
+    driver = build_driver(args.build_dir, args.model)
+    gears = None
+    if args.gears == "proposed":
+        gears = PROPOSED
+        if args.gear_json:
+            with open(args.gear_json) as handle:
+                gears = json.load(handle)
+    results = []
+    passed = failed = 0
+    prefixes = [p for p in args.only.split(",") if p]
+    for spec in gate_cases():
+        if prefixes and not any(spec["name"].startswith(p) for p in prefixes):
+            continue
+        result = run_case(spec, args, driver, gears)
+        result["expect"] = spec.get("expect")
+        print_row(result)
+        result["failed"] = verdicts(result)
+        print("    " + ("pass" if not result["failed"] else "FAIL: " + "; ".join(result["failed"])))
+        passed += not result["failed"]
+        failed += bool(result["failed"])
+        if "b_track" in result:
+            print("    B offset of the preset lane:", result["b_track"],
+                  "fraction toward zero %.3f, z %.2f" % result["b_toward"])
+        print(f"    B rule {result['b_rule'][0] - result['b_rule'][1]}/{result['b_rule'][0]}, "
+              f"exact words {result['exact_words']}/64, metrics {result['metrics']}")
+        results.append(result)
+    if args.json:
+        with open(args.json, "w") as handle:
+            json.dump(results, handle, indent=1, default=float)
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed or not results else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
