@@ -10,15 +10,22 @@
 
 __extension__ typedef __int128 wide_t;
 
-#define LANES_MAX     CHG_MODEL_MAX_LANES
-#define FIELDS        4
-#define GUARD_WORDS   128u
-#define SEQ_EXTRA     32
-#define MEAN_FRAC     4
-#define E_REF_K       1
-#define E_REF_TAP     5
-#define BAD_RUN_MAX   15u
-#define UPDATES_MAX   0xFFFFu
+#define LANES_MAX             CHG_MODEL_MAX_LANES
+#define FIELDS                4
+#define GUARD_WORDS           128u
+#define SEQ_EXTRA             32
+#define MEAN_FRAC             4
+#define E_REF_K               1
+#define E_REF_TAP             5
+#define BAD_RUN_MAX           15u
+#define UPDATES_MAX           0xFFFFu
+
+/* reset gears */
+#define ACQ_BLOCK_LOG2_RESET  14u
+#define TRK_BLOCK_LOG2_RESET  16u
+#define ACQ_UP_RUN_RESET      2u
+#define TRK_UP_RUN_RESET      3u
+#define STEP_BASE_COEF_W      18
 
 /* ============================================================================
  * Arithmetic
@@ -247,9 +254,9 @@ int chg_ref_error(int lanes, int width, int coef_w,
   n_p = normalize(&norm, p);
   n_l = normalize(&norm, a_lag);
   n_r = normalize(&norm, a_pair);
-  n_x = normalize(&norm, cross);
+  n_x = normalize(&norm, shift_down(cross, lane_bits));
 
-  d = norm.valid ? n_p * n_x - 2 * (lanes - 1) * n_l * n_r : 0;
+  d = norm.valid ? shift_up(n_p * n_x, lane_bits) - 2 * (lanes - 1) * n_l * n_r : 0;
   threshold  = ((lanes - 1) * n_p * n_p) >> bfreeze_shift;
   b_freeze   = norm.valid && magnitude_of(d) < threshold;
   d_negative = norm.valid && d < 0;
@@ -295,9 +302,13 @@ int chg_ref_error(int lanes, int width, int coef_w,
 
   /* pass 2 */
   for (m = 0; m < lanes; m++) {
+    int    before = (m + lanes - 1) % lanes;
+    int    after  = (m + 1) % lanes;
     wide_t ek = sat_symmetric(trunc_shift((wide_t)mean[m] - a_mean, n - k_frac), err_w);
     wide_t eg = normalize(&norm, pw[m] - p);
-    wide_t es = normalize(&norm, pr[m] - pr[(m + lanes - 1) % lanes]);
+    wide_t s  = normalize(&norm, pr[m] - pr[before]);
+    wide_t h  = normalize(&norm, pw[after] - pw[before]);
+    wide_t es = sat_symmetric(trunc_shift(n_p * s - shift_down(n_r * h, 1), err_frac), err_w);
     wide_t a  = normalize(&norm, lg[m] - a_lag);
     wide_t eb = sat_symmetric(trunc_shift(n_p * a - n_l * eg, err_frac), err_w);
 
@@ -551,17 +562,41 @@ static int engine_owns(const struct chg_model *m)
  * Reset
  * ============================================================================ */
 
+/* Q_MIN, Q_MAX and Q_INIT of K, G, S and B at C = 18 */
+static const int step_acq_base[FIELDS][3] = {
+  { 2, 12, 8 },
+  { 5, 11, 8 },
+  { 6, 11, 7 },
+  { 0,  3, 0 }
+};
+
+static const int step_trk_base[FIELDS][3] = {
+  { 0,  0, 0 },
+  { 2,  2, 2 },
+  { 3,  3, 3 },
+  { 0,  0, 0 }
+};
+
+/* The tap fields move with the coefficient width, K does not. */
+static unsigned step_reset(const struct chg_model *m, int tracking, int field, int which)
+{
+  int base  = tracking ? step_trk_base[field][which] : step_acq_base[field][which];
+  int shift = field == (int)CHG_FIELD_K ? 0 : m->coef_w - STEP_BASE_COEF_W;
+
+  return (unsigned)limit(base + shift, 0, m->coef_w - 2);
+}
+
 static void gear_reset(struct chg_model *m, struct gear *gear, int tracking)
 {
   int field;
 
-  gear->block_log2 = tracking ? 16u : 12u;
-  gear->up_run     = 3u;
+  gear->block_log2 = tracking ? TRK_BLOCK_LOG2_RESET : ACQ_BLOCK_LOG2_RESET;
+  gear->up_run     = tracking ? TRK_UP_RUN_RESET : ACQ_UP_RUN_RESET;
   gear->leak_shift = 0u;
   for (field = 0; field < FIELDS; field++) {
-    gear->q_min[field]  = 0u;
-    gear->q_max[field]  = tracking ? 0u : 10u;
-    gear->q_init[field] = tracking ? 0u : 6u;
+    gear->q_min[field]  = step_reset(m, tracking, field, 0);
+    gear->q_max[field]  = step_reset(m, tracking, field, 1);
+    gear->q_init[field] = step_reset(m, tracking, field, 2);
   }
   gear->good_bound   = (unsigned)m->lanes << (m->coef_w - 1);
   gear->revert_bound = (unsigned)m->lanes << (m->coef_w + 2);

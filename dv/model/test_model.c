@@ -230,6 +230,78 @@ static void test_error_no_power(struct bench *b)
         "K errors without power %d %d metric %lld", e_k[0], e_k[1], metric);
 }
 
+/* one snapshot without means, alt sums or K, at n = 8 and reset qualifier */
+struct error_case {
+  const char *name;
+  int         lanes, width, coef_w;
+  long long   power[4], pair[4], lag[4];
+  long long   cross_minus, cross_plus;
+  int         verdict;
+  int         e_g[4], e_s[4], e_b[4];
+  long long   metric;
+};
+
+static void check_error_case(struct bench *b, const struct error_case *c)
+{
+  long long zero[4] = { 0 };
+  int       k_active[4] = { 0 };
+  int       e_k[4], e_g[4], e_s[4], e_b[4];
+  long long metric;
+  int       verdict, lane, match;
+
+  verdict = chg_ref_error(c->lanes, c->width, c->coef_w, 8, 1, 0, 0,
+                          zero, c->power, c->pair, c->lag, zero,
+                          c->cross_minus, c->cross_plus, k_active, 4, 6, 4, 2, 6, 16,
+                          e_k, e_g, e_s, e_b, &metric);
+  CHECK(b, verdict == c->verdict, "%s: verdict 0x%X, expected 0x%X", c->name, verdict, c->verdict);
+  CHECK(b, metric == c->metric, "%s: metric %lld, expected %lld", c->name, metric, c->metric);
+  for (lane = 0; lane < c->lanes; lane++) {
+    match = e_k[lane] == 0 && e_g[lane] == c->e_g[lane]
+         && e_s[lane] == c->e_s[lane] && e_b[lane] == c->e_b[lane];
+    CHECK(b, match, "%s: lane %d errors %d %d %d %d, expected 0 %d %d %d", c->name, lane,
+          e_k[lane], e_g[lane], e_s[lane], e_b[lane], c->e_g[lane], c->e_s[lane], c->e_b[lane]);
+  }
+}
+
+/* With C = 18 a block power of 2^22 makes norm() the identity, nP = 2^EF. */
+static void test_error_formulas(struct bench *b)
+{
+  static const struct error_case cases[] = {
+    /* nX = 2^23 from X = 2^25 + 3 unsaturated, D = 2^45 */
+    { "X scaled by LB", 4, 12, 18,
+      { 4195304, 4193304, 4194605, 4194003 },
+      { 8388648, 8388598, 8388633, 8388553 },
+      { 2097157, 2097147, 2097159, 2097145 },
+      16777219, 16777216, 0x040,
+      { 1000, -1000, 301, -301 }, { 794, 649, -664, -779 }, { -495, 495, -143, 143 }, 6764 },
+    /* nX = 3 * 2^21 - 1, D = -2^24 below the B freeze threshold */
+    { "B freeze", 4, 12, 18,
+      { 4195304, 4193304, 4194605, 4194003 },
+      { 8388648, 8388598, 8388633, 8388553 },
+      { 2097157, 2097147, 2097159, 2097145 },
+      8388607, 16777216, 0x1C0,
+      { 1000, -1000, 301, -301 }, { 794, 649, -664, -779 }, { -495, 495, -143, 143 }, 6764 },
+    /* nR * h = -(2^23 - 1) halves to -2^22, so e_s is 1 where h = -1 */
+    { "halving rounds down", 4, 12, 18,
+      { 4194304, 4194303, 4194305, 4194304 },
+      { 8388607, 8388607, 8388607, 8388607 },
+      { 2097152, 2097152, 2097152, 2097152 },
+      0, 0, 0x140,
+      { 0, -1, 1, 0 }, { 1, 0, 0, 1 }, { 0, 0, 0, 0 }, 4 },
+    /* P = 3 * 2^29 at C = 20 gives nP = 1.5 * 2^EF, h = 0 */
+    { "two lanes", 2, 14, 20,
+      { 1610619136, 1610606336 },
+      { 268436737, 268434176 },
+      { 536871552, 536870272 },
+      -536870913, 0, 0x140,
+      { 100, -100 }, { 60, -60 }, { -35, 35 }, 390 }
+  };
+  size_t index;
+
+  for (index = 0; index < sizeof cases / sizeof cases[0]; index++)
+    check_error_case(b, &cases[index]);
+}
+
 static void test_adapt_exponent(struct bench *b)
 {
   int error[4]  = { 5, 0, 0, 0 };
@@ -309,12 +381,12 @@ static void test_reset_status(struct bench *b)
   chg_model_step(b->model, 1, 0, b->data, 0, 1, 1, 0, CHG_STATUS, 0, 0);
   out = sample(b);
   CHECK(b, !out.pready, "access served in reset");
-  CHECK(b, chg_model_state(b->model, 6) == 12 && chg_model_state(b->model, 5) == 0,
+  CHECK(b, chg_model_state(b->model, 6) == 14 && chg_model_state(b->model, 5) == 0,
         "block state in reset");
 
   chg_model_step(b->model, 1, 1, b->data, 0, 1, 1, 0, CHG_STATUS, 0, 0);
   out = sample(b);
-  CHECK(b, out.pready && !out.pslverr && (unsigned)out.prdata == 0x000C0000u,
+  CHECK(b, out.pready && !out.pslverr && (unsigned)out.prdata == 0x000E0000u,
         "STATUS in the first cycle after reset 0x%X", (unsigned)out.prdata);
   chg_model_free(b->model);
 }
@@ -331,24 +403,61 @@ static void test_reset_values(struct bench *b)
   CHECK(b, reg_read(b, CHG_ID) == 0x43484701u, "ID");
   CHECK(b, reg_read(b, CHG_CONFIG) == 0x08120C08u, "CONFIG");
   CHECK(b, reg_read(b, CHG_CTRL) == 0u, "CTRL");
-  CHECK(b, reg_read(b, CHG_STATUS) == 0x000C0000u, "STATUS");
+  CHECK(b, reg_read(b, CHG_STATUS) == 0x000E0000u, "STATUS");
   CHECK(b, reg_read(b, CHG_IRQ_ENABLE) == 0u, "IRQ_ENABLE");
   CHECK(b, reg_read(b, CHG_VERDICT) == 0u, "VERDICT");
   CHECK(b, reg_read(b, CHG_QUAL) == 0x02040604u, "QUAL");
   CHECK(b, reg_read(b, CHG_CLIP_LIMIT) == 16u, "CLIP_LIMIT");
   CHECK(b, reg_read(b, CHG_GUARD) == 0x00400604u, "GUARD");
-  CHECK(b, reg_read(b, CHG_GEAR_ACQ + CHG_GEAR_BLOCK) == 0x30Cu, "GEAR_ACQ block");
-  CHECK(b, reg_read(b, CHG_GEAR_ACQ + CHG_GEAR_STEP(CHG_FIELD_B)) == 0x60A00u, "GEAR_ACQ step");
   CHECK(b, reg_read(b, CHG_GEAR_ACQ + CHG_GEAR_GOOD_BOUND) == 0x100000u, "GOOD_BOUND");
   CHECK(b, reg_read(b, CHG_GEAR_TRK + CHG_GEAR_REVERT_BOUND) == 0x800000u, "REVERT_BOUND");
-  CHECK(b, reg_read(b, CHG_GEAR_TRK + CHG_GEAR_BLOCK) == 0x310u, "GEAR_TRK block");
-  CHECK(b, reg_read(b, CHG_GEAR_TRK + CHG_GEAR_STEP(CHG_FIELD_K)) == 0u, "GEAR_TRK step");
   CHECK(b, reg_read(b, CHG_CLAMP_MIN(CHG_FIELD_G)) == 0xFFFE0000u, "G_MIN");
   CHECK(b, reg_read(b, CHG_CLAMP_FORCE_MAX(CHG_FIELD_S)) == 0x1FFFFu, "S_MAX in force");
   CHECK(b, reg_read(b, CHG_COUNTER(CHG_CNT_SAT_WORDS)) == 0u, "SAT_WORDS");
   CHECK(b, reg_read(b, CHG_STAT_SNAP_INFO) == 0u, "SNAP_INFO");
   CHECK(b, reg_read(b, CHG_BANK_ADDR(CHG_BANK_GOOD, 7, CHG_FIELD_B)) == 0u, "good bank");
   chg_model_free(b->model);
+}
+
+/* GEAR_ACQ and GEAR_TRK words 0 to 6 of one build */
+struct gear_words {
+  int      lanes, width, coef_w;
+  unsigned acq[7];
+  unsigned trk[7];
+};
+
+static void test_gear_reset(struct bench *b)
+{
+  static const struct gear_words builds[] = {
+    { 8, 12, 18,
+      { 0x20Eu, 0x080C02u, 0x080B05u, 0x070B06u, 0x000300u, 0x100000u, 0x800000u },
+      { 0x310u, 0x000000u, 0x020202u, 0x030303u, 0x000000u, 0x100000u, 0x800000u } },
+    /* G, S and B 4 lower, limited at 0 */
+    { 2, 8, 14,
+      { 0x20Eu, 0x080C02u, 0x040701u, 0x030702u, 0x000000u, 0x004000u, 0x020000u },
+      { 0x310u, 0x000000u, 0x000000u, 0x000000u, 0x000000u, 0x004000u, 0x020000u } },
+    /* G, S and B 2 higher */
+    { 4, 14, 20,
+      { 0x20Eu, 0x080C02u, 0x0A0D07u, 0x090D08u, 0x020502u, 0x200000u, 0x1000000u },
+      { 0x310u, 0x000000u, 0x040404u, 0x050505u, 0x020202u, 0x200000u, 0x1000000u } }
+  };
+  size_t   index;
+  unsigned word, seen;
+
+  for (index = 0; index < sizeof builds / sizeof builds[0]; index++) {
+    const struct gear_words *build = &builds[index];
+
+    bench_open(b, build->lanes, build->width, build->coef_w);
+    for (word = 0u; word < CHG_GEAR_WORDS; word++) {
+      seen = reg_read(b, CHG_GEAR_ACQ + 4u * word);
+      CHECK(b, seen == build->acq[word], "C%d GEAR_ACQ word %u 0x%X, expected 0x%X",
+            build->coef_w, word, seen, build->acq[word]);
+      seen = reg_read(b, CHG_GEAR_TRK + 4u * word);
+      CHECK(b, seen == build->trk[word], "C%d GEAR_TRK word %u 0x%X, expected 0x%X",
+            build->coef_w, word, seen, build->trk[word]);
+    }
+    chg_model_free(b->model);
+  }
 }
 
 static void expect_error(struct bench *b, int write, unsigned addr, unsigned wdata,
@@ -511,6 +620,42 @@ static void test_guard_state(struct bench *b)
 }
 
 /* ============================================================================
+ * First update from reset at n = 8
+ * ============================================================================ */
+
+/* The first update after reset has no last direction, so each field of the
+ * zero bank moves by 2^Q_INIT of the acquisition reset gear (K 8, G 8, S 7,
+ * B 0). */
+static void test_first_step(struct bench *b)
+{
+  static const int step[4] = { 256, 256, 128, 1 };
+  unsigned verdict;
+  int      lane, field, value, moved[4] = { 0 }, wrong = 0;
+
+  bench_open(b, 8, 12, 18);
+  b->noise = 1;
+  reg_write(b, CHG_GEAR_ACQ + CHG_GEAR_BLOCK, 8u | 2u << CHG_GEAR_UP_RUN_SHIFT);
+  reg_write(b, CHG_CTRL, CHG_CTRL_ENABLE);
+  run_blocks(b, 2);
+
+  verdict = reg_read(b, CHG_VERDICT);
+  CHECK(b, verdict & CHG_VERDICT_QUALIFIED, "block 1 not qualified, verdict 0x%X", verdict);
+  for (lane = 0; lane < 8; lane++) {
+    for (field = 0; field < 4; field++) {
+      value = chg_model_bank(b->model, 1, lane, field);
+      if (value != 0)
+        moved[field]++;
+      if (value != 0 && value != step[field] && value != -step[field])
+        wrong++;
+    }
+  }
+  CHECK(b, wrong == 0, "%d first steps other than 2^Q_INIT", wrong);
+  CHECK(b, moved[0] && moved[1] && moved[2] && (moved[3] || (verdict & CHG_VERDICT_B_FREEZE)),
+        "fields without a first step: K %d G %d S %d B %d", moved[0], moved[1], moved[2], moved[3]);
+  chg_model_free(b->model);
+}
+
+/* ============================================================================
  * Block timing at n = 8
  * ============================================================================ */
 
@@ -525,10 +670,10 @@ static void test_block_timing(struct bench *b)
   reg_write(b, CHG_GEAR_ACQ + CHG_GEAR_BLOCK, 8u | 3u << CHG_GEAR_UP_RUN_SHIFT);
   reg_write(b, CHG_IRQ_ENABLE, CHG_IRQ_BLOCK_DONE);
 
-  /* block 0 keeps n = 12 and starts at cycle 0 */
-  CHECK(b, chg_model_state(b->model, 6) == 12, "block 0 n");
-  idle(b, (4096 + 128) - b->cycle);
-  CHECK(b, chg_model_state(b->model, 7) == 4096 + 127, "block 0 last index");
+  /* block 0 keeps n = 14 and starts at cycle 0 */
+  CHECK(b, chg_model_state(b->model, 6) == 14, "block 0 n");
+  idle(b, (16384 + 128) - b->cycle);
+  CHECK(b, chg_model_state(b->model, 7) == 16384 + 127, "block 0 last index");
   idle(b, 1);
   CHECK(b, chg_model_state(b->model, 7) == 0 && chg_model_state(b->model, 6) == 8,
         "block 1 start");
@@ -626,12 +771,15 @@ int main(void)
   memset(&bench, 0, sizeof bench);
   test_fir(&bench);
   test_error_no_power(&bench);
+  test_error_formulas(&bench);
   test_adapt_exponent(&bench);
   test_latency(&bench);
   test_reset_status(&bench);
   test_reset_values(&bench);
+  test_gear_reset(&bench);
   test_errors(&bench);
   test_input_events(&bench);
+  test_first_step(&bench);
   test_block_timing(&bench);
   test_commit(&bench);
   test_guard_state(&bench);
