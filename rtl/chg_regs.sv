@@ -746,7 +746,9 @@ module chg_regs #(
   assert property (@(posedge clk) disable iff (check_off) commit |-> !clamp_inverted)
   else $error("chg_regs: commit with a staged minimum above its maximum");
 
-  assert property (@(posedge clk) disable iff (check_off) access |=> pready)
+  // The sampled reset keeps an access that waited through reset out of the
+  // check on the edge that releases it.
+  assert property (@(posedge clk) disable iff (check_off) !check_off && access |=> pready)
   else $error("chg_regs: acting cycle without a response");
 
   assert property (@(posedge clk) disable iff (check_off) psel && penable |-> $past(psel))
