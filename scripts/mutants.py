@@ -16,6 +16,7 @@ run: applies each enabled row to a copy and runs its test.
 """
 
 import argparse
+import concurrent.futures
 import csv
 import os
 import re
@@ -46,7 +47,7 @@ CONTROL_HINTS = re.compile(r"\bif\b|\bcase\b|==|!=|&&|\|\||\bstate\b|<= 1'b|vali
 SKIP = re.compile(r"^\s*(//|`|for \(genvar|assert|assume|cover|a_\w+\s*:|else \$error|\$error|localparam|parameter|typedef|"
                   r"input|output|logic|module|endmodule|import|default)")
 
-FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test"]
+FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test", "waiver"]
 
 
 def unit_of(path):
@@ -123,7 +124,7 @@ def draw(args):
         new = code[:match.start()] + replacement + code[match.end():] + text[len(code):]
         rows.append({"id": f"M{next_id:02d}", "unit": unit_of(path), "file": path, "line": line, "kind": kind,
                      "operator": name, "old": text.strip(), "new": new.strip(),
-                     "test": args.tests.get(unit_of(path), "")})
+                     "test": args.tests.get(unit_of(path), ""), "waiver": ""})
         next_id += 1
     write_table(args.table, rows)
 
@@ -163,61 +164,88 @@ def flatten(filelist, seen=None):
     return words
 
 
+def locate(lines, row):
+    # the recorded line, or the nearest line that still reads exactly the same
+    index = int(row["line"]) - 1
+    matches = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
+    if not matches:
+        return None
+    return min(matches, key=lambda number: abs(number - index))
+
+
+def run_row(row, args):
+    work = os.path.abspath(os.path.join(args.out, row["id"]))
+    shutil.rmtree(work, ignore_errors=True)
+    shutil.copytree("rtl", os.path.join(work, "rtl"))
+    target = os.path.join(work, row["file"])
+    with open(target) as handle:
+        lines = handle.read().split("\n")
+    index = locate(lines, row)
+    if index is None:
+        return row, "line gone", ""
+    lines[index] = lines[index].replace(row["old"], row["new"])
+    with open(target, "w") as handle:
+        handle.write("\n".join(lines))
+    build, test, seed_name, *plusargs = row["test"].split()
+    source_list, _, top = test.partition(":")
+    if not top:
+        source_list, top = args.filelist, "tb"
+    filelist = os.path.join(work, "files.f")
+    with open(filelist, "w") as handle:
+        for word in flatten(source_list):
+            if word.startswith("+incdir+rtl"):
+                word = "+incdir+" + os.path.join(work, word[len("+incdir+"):])
+            elif word.startswith("rtl/"):
+                word = os.path.join(work, word)
+            handle.write(word + "\n")
+    seed = zlib.crc32(seed_name.encode()) & 0x7FFFFFFF
+    cfg = "CFG_DEFAULT" if build == "default" else "CFG_" + build.upper()
+    command = args.command.format(filelist=filelist, top=top, cfg=cfg, seed=seed, seed_name=seed_name,
+                                  test=test, plusargs=" ".join(plusargs))
+    try:
+        result = subprocess.run(command, shell=True, capture_output=True, text=True, timeout=args.timeout)
+        output = result.stdout + result.stderr
+        code = result.returncode
+    except subprocess.TimeoutExpired:
+        output, code = "wall-clock time-out", None
+    with open(os.path.join(work, "output.txt"), "w") as handle:
+        handle.write(command + "\n" + output)
+    if code is None:
+        return row, "time-out", output
+    if re.search(r"^\S+:\d+:(\d+:)? error:", output, re.M):
+        return row, "build error", output
+    # a kill is a failure the simulation reported: a check, an assertion or the watchdog
+    if code != 0 and re.search(r"ERROR|\$error|^FAIL|watchdog|[Aa]ssertion", output, re.M):
+        return row, "killed", output
+    return row, "survived", output
+
+
 def run(args):
     rows = read_table(args.table)
     enabled = set(args.units.split(",")) if args.units else None
-    survivors = []
-    killed = 0
-    ran = 0
+    selected = []
     for row in rows:
         if enabled is not None and row["unit"] not in enabled:
-            print(f"{row['id']} {row['unit']:8s} not yet in CI (unit tests pending)")
+            print(f"{row['id']} {row['unit']:8s} not in this run")
             continue
-        work = os.path.abspath(os.path.join(args.out, row["id"]))
-        shutil.rmtree(work, ignore_errors=True)
-        shutil.copytree("rtl", os.path.join(work, "rtl"))
-        target = os.path.join(work, row["file"])
-        with open(target) as handle:
-            lines = handle.read().split("\n")
-        index = int(row["line"]) - 1
-        if lines[index].strip() != row["old"]:
-            sys.exit(f"{row['id']}: line {row['line']} of {row['file']} no longer reads as in the table")
-        lines[index] = lines[index].replace(row["old"], row["new"])
-        with open(target, "w") as handle:
-            handle.write("\n".join(lines))
-        build, test, seed_name, *plusargs = row["test"].split()
-        filelist = os.path.join(work, "files.f")
-        with open(filelist, "w") as handle:
-            for word in flatten(args.filelist):
-                if word.startswith("+incdir+rtl"):
-                    word = "+incdir+" + os.path.join(work, word[len("+incdir+"):])
-                elif word.startswith("rtl/"):
-                    word = os.path.join(work, word)
-                handle.write(word + "\n")
-        seed = zlib.crc32(seed_name.encode()) & 0x7FFFFFFF
-        cfg = "CFG_DEFAULT" if build == "default" else "CFG_" + build.upper()
-        command = args.command.format(filelist=filelist, top="tb", cfg=cfg, seed=seed, seed_name=seed_name,
-                                      test=test, plusargs=" ".join(plusargs))
-        try:
-            result = subprocess.run(command, shell=True, capture_output=True, text=True, timeout=args.timeout)
-            output = result.stdout + result.stderr
-            code = result.returncode
-        except subprocess.TimeoutExpired:
-            output, code = "wall-clock time-out", None
-        with open(os.path.join(work, "output.txt"), "w") as handle:
-            handle.write(command + "\n" + output)
-        ran += 1
-        reported = code not in (0, None) and re.search(r"\bError\b|\$error|FAIL|watchdog|[Aa]ssert", output)
-        built = "syntax error" not in output.lower() and "elaboration" not in output.lower()
-        if reported and built:
+        if not row["test"]:
+            sys.exit(f"{row['id']}: no catching test in the table")
+        selected.append(row)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        results = list(pool.map(lambda row: run_row(row, args), selected))
+    waived = {row["id"] for row in rows if row.get("waiver")}
+    killed = 0
+    failed = []
+    for row, state, _ in results:
+        print(f"{row['id']} {row['unit']:8s} {state:12s} {row['operator']:12s} {row['test']}")
+        if state == "killed":
             killed += 1
-            print(f"{row['id']} {row['unit']:8s} killed by {row['test']}")
+        elif row["id"] in waived:
+            print(f"{row['id']} waived: {row['waiver']}")
         else:
-            reason = "time-out" if code is None else ("build error" if not built else "survived")
-            survivors.append(row["id"])
-            print(f"{row['id']} {row['unit']:8s} NOT killed ({reason}) by {row['test']}")
-    print(f"mutants: {killed} of {ran} killed")
-    sys.exit(1 if survivors or ran == 0 else 0)
+            failed.append(row["id"])
+    print(f"mutants: {killed} of {len(results)} killed, {len(failed)} not killed and not waived")
+    sys.exit(1 if failed or not results else 0)
 
 
 def main():

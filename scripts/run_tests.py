@@ -99,26 +99,28 @@ def run_one(test, args, verilator_bins):
             "verdict": verdict_lines[-1] if verdict_lines else "no verdict line"}
 
 
-def build_verilator(builds, args):
-    bins = {}
+def build_one_verilator(build, args):
     root = os.getcwd()
-    for build in sorted(builds):
-        folder = os.path.abspath(os.path.join(args.out, "verilator", build))
-        os.makedirs(folder, exist_ok=True)
-        command = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-                   "--x-assign", "unique", "--x-initial", "unique", "-j", "2",
-                   "-Mdir", folder, "-o", "tb_sim", f"+define+CHG_BUILD={cfg_of(build)}",
-                   "-Irtl", "-Idv/tb", "-f", "dv/tb/tb.f", os.path.join(root, "dv/model/chg_model.c"),
-                   "-CFLAGS", f"-I{root}/include -I{root}/dv/model", "--top-module", "tb"]
-        if args.coverage:
-            command[1:1] = ["--coverage-line", "--coverage-user"]
-        result = subprocess.run(command, capture_output=True, text=True)
-        with open(os.path.join(folder, "build.txt"), "w") as handle:
-            handle.write(" ".join(command) + "\n" + result.stdout + result.stderr)
-        if result.returncode != 0:
-            sys.exit(f"Verilator build of {build} failed, see {folder}/build.txt")
-        bins[build] = os.path.join(folder, "tb_sim")
-    return bins
+    folder = os.path.abspath(os.path.join(args.out, "verilator", build))
+    os.makedirs(folder, exist_ok=True)
+    command = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+               "--x-assign", "unique", "--x-initial", "unique", "-j", "4",
+               "-Mdir", folder, "-o", "tb_sim", f"+define+CHG_BUILD={cfg_of(build)}",
+               "-Irtl", "-Idv/tb", "-f", "dv/tb/tb.f", os.path.join(root, "dv/model/chg_model.c"),
+               "-CFLAGS", f"-I{root}/include -I{root}/dv/model", "--top-module", "tb"]
+    if args.coverage:
+        command[1:1] = ["--coverage-line", "--coverage-user"]
+    result = subprocess.run(command, capture_output=True, text=True)
+    with open(os.path.join(folder, "build.txt"), "w") as handle:
+        handle.write(" ".join(command) + "\n" + result.stdout + result.stderr)
+    if result.returncode != 0:
+        sys.exit(f"Verilator build of {build} failed, see {folder}/build.txt")
+    return build, os.path.join(folder, "tb_sim")
+
+
+def build_verilator(builds, args):
+    with concurrent.futures.ThreadPoolExecutor(max_workers=2) as pool:
+        return dict(pool.map(lambda build: build_one_verilator(build, args), sorted(builds)))
 
 
 def main():
