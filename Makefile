@@ -1,0 +1,102 @@
+# ============================================================================
+# Makefile : lint, test, elaboration and synthesis of Chegutu-TIADC
+# ============================================================================
+
+include tools/tools.mk
+
+SHELL        := /bin/bash
+BUILD_DIR    ?= build
+RTL_LIST     := rtl/chg_tiadc.f
+TB_LIST      := dv/tb/tb.f
+MODEL_SRC    := dv/model/chg_model.c
+TOP          := chg_tiadc
+JOBS         ?= 4
+
+# ----------------------------------------------------------------------------
+# Builds
+# ----------------------------------------------------------------------------
+
+BUILDS       := default b2w8c14 b4w14c20 b16w14c20 b16w8c14 b2w14c20
+cfg_of        = CFG_$(if $(filter default,$(1)),DEFAULT,$(shell echo $(1) | tr a-z A-Z))
+
+.PHONY: all ci lint test elab synth formal mutants clean model-test unit-test top-test verilator-test
+
+all: lint test elab
+
+ci: lint test elab mutants
+
+# ----------------------------------------------------------------------------
+# Lint
+# ----------------------------------------------------------------------------
+
+VERILATOR_LINT := verilator --lint-only -Wall -Irtl rtl/lint/waivers.vlt
+SLANG_LINT     := slang --quiet --error-limit=50
+
+lint: $(addprefix lint-,$(BUILDS))
+
+lint-%:
+	@echo "lint $*"
+	$(VERILATOR_LINT) -f $(RTL_LIST) +define+CHG_BUILD=$(call cfg_of,$*) --top-module $(TOP)
+	$(SLANG_LINT) -f $(RTL_LIST) -DCHG_BUILD=$(call cfg_of,$*) --top $(TOP)
+
+# ----------------------------------------------------------------------------
+# Elaboration check
+# ----------------------------------------------------------------------------
+
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
+	@echo "elab $*"
+	$(call elab_run,$(RTL_LIST),$(TOP),$(call elab_define,CHG_BUILD=$(call cfg_of,$*)))
+
+# ----------------------------------------------------------------------------
+# Tests
+# ----------------------------------------------------------------------------
+
+test: model-test unit-test top-test verilator-test
+	@python3 scripts/summarize_tests.py $(BUILD_DIR)/test
+
+model-test:
+	@mkdir -p $(BUILD_DIR)/model
+	gcc -std=c99 -O2 -Wall -Wextra -Werror -Iinclude -Idv/model \
+	  -o $(BUILD_DIR)/model/test_model dv/model/test_model.c $(MODEL_SRC) -lm
+	$(BUILD_DIR)/model/test_model
+
+unit-test:
+	@python3 scripts/run_tests.py --list dv/tests/cases/unit.list --out $(BUILD_DIR)/test --jobs $(JOBS) \
+	  --command '$(call sim_run,{filelist},$(MODEL_SRC),{top},{seed},$(call sim_define,CHG_BUILD={cfg}) +seed_name={seed_name} {plusargs})'
+
+top-test:
+	@python3 scripts/run_tests.py --list dv/tests/cases/regress.list --out $(BUILD_DIR)/test --jobs $(JOBS) \
+	  --command '$(call sim_run,$(TB_LIST),$(MODEL_SRC),tb,{seed},$(call sim_define,CHG_BUILD={cfg}) $(call sim_random,{seed}) +test={test} +seed_name={seed_name} {plusargs})'
+
+verilator-test:
+	@python3 scripts/run_tests.py --list dv/tests/cases/verilator.list --out $(BUILD_DIR)/test --jobs $(JOBS) --verilator
+
+# ----------------------------------------------------------------------------
+# Synthesis
+# ----------------------------------------------------------------------------
+
+synth:
+	@mkdir -p $(BUILD_DIR)/synth
+	$(call synth_run,$(RTL_LIST),$(TOP),syn/chg_tiadc.sdc,$(BUILD_DIR)/synth,CHG_BUILD=CFG_DEFAULT)
+	@python3 scripts/synth_summary.py $(BUILD_DIR)/synth
+
+# ----------------------------------------------------------------------------
+# Formal proofs
+# ----------------------------------------------------------------------------
+
+formal:
+	@mkdir -p $(BUILD_DIR)/formal
+	sby -f -j 2 --prefix $(BUILD_DIR)/formal/chg_bank formal/chg_bank.sby
+
+# ----------------------------------------------------------------------------
+# Mutants
+# ----------------------------------------------------------------------------
+
+mutants:
+	@python3 scripts/mutants.py run --table dv/mutants/table.csv --out $(BUILD_DIR)/mutants --jobs $(JOBS) \
+	  --command '$(call sim_run,{filelist},$(MODEL_SRC),{top},{seed},$(call sim_define,CHG_BUILD={cfg}) +test={test} +seed_name={seed_name} {plusargs})'
+
+clean:
+	rm -rf $(BUILD_DIR)
