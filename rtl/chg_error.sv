@@ -65,7 +65,7 @@ module chg_error #(
   localparam int LEVEL_W = 10;
 
   // normalized values and products
-  localparam int NORM_W = max_of(max_of(FRONT_W + 1, X_W), MEAN_W + 1);
+  localparam int NORM_W = max_of(max_of(FRONT_W + 1, X_W - LB), MEAN_W + 1);
   localparam int AMOUNT_W = $clog2(NORM_W + EF + 1);
   localparam int PRODUCT_W = 2 * EW;
   localparam int D_W = PRODUCT_W + LB + 2;
@@ -73,7 +73,6 @@ module chg_error #(
   localparam int TRUNC_W = DIFF_W - EF;
 
   localparam logic signed [TRUNC_W-1:0] E_LIMIT = TRUNC_W'((64'sd1 <<< (EW - 1)) - 1);
-  localparam logic signed [DIFF_W-1:0] TRUNC_BIAS = DIFF_W'((64'sd1 <<< EF) - 1);
 
   typedef logic signed [NORM_W-1:0] norm_value_t;
   typedef logic [AMOUNT_W-1:0] norm_amount_t;
@@ -106,8 +105,11 @@ module chg_error #(
   localparam int F2 = 2;
   localparam int F4 = 4;
   localparam int F5 = 5;
-  localparam int NORM_OUT = 9;
-  localparam int ERR_STAGE = 14;
+  localparam int F6 = 6;
+  localparam int F7 = 7;
+  localparam int NORM_OUT = 10;
+  localparam int MULT_IN = 11;
+  localparam int ERR_STAGE = 16;
 
   // ==========================================================================
   // Sequence counter
@@ -203,16 +205,18 @@ module chg_error #(
   logic pass1_f2;
   logic pass1_f4;
   logic pass1_f5;
-  logic pass2_f5;
-  logic pass2_norm;
+  logic pass2_f6;
+  logic pass2_f7;
+  logic pass2_mult;
   logic pass2_err;
 
   assign pass1_f1   = stage_tag[F1].valid && !stage_tag[F1].pass2;
   assign pass1_f2   = stage_tag[F2].valid && !stage_tag[F2].pass2;
   assign pass1_f4   = stage_tag[F4].valid && !stage_tag[F4].pass2;
   assign pass1_f5   = stage_tag[F5].valid && !stage_tag[F5].pass2;
-  assign pass2_f5   = stage_tag[F5].valid && stage_tag[F5].pass2;
-  assign pass2_norm = stage_tag[NORM_OUT].valid && stage_tag[NORM_OUT].pass2;
+  assign pass2_f6   = stage_tag[F6].valid && stage_tag[F6].pass2;
+  assign pass2_f7   = stage_tag[F7].valid && stage_tag[F7].pass2;
+  assign pass2_mult = stage_tag[MULT_IN].valid && stage_tag[MULT_IN].pass2;
   assign pass2_err  = stage_tag[ERR_STAGE-1].valid && stage_tag[ERR_STAGE-1].pass2;
 
   // ==========================================================================
@@ -328,7 +332,6 @@ module chg_error #(
   logic signed [      SUM_W-1:0] sum_pw;
   logic signed [      SUM_W-1:0] sum_lg;
   logic signed [      SUM_W-1:0] sum_pr;
-  logic signed [        X_W-1:0] x_sum;
   logic signed [    FRONT_W-1:0] pr_prev;
 
   // raw sums at F1
@@ -345,13 +348,37 @@ module chg_error #(
   end
 
   // X at F4, cp of lanes 0 to LANES-2
+  localparam int X_LOW_W = X_W / 2;
+  localparam int X_HIGH_W = X_W - X_LOW_W;
+
+  logic signed [     X_W-1:0] cross_minus;
+  logic signed [     X_W-1:0] cross_plus;
+  logic        [     X_W-1:0] cp_inverse;
+  logic        [   X_LOW_W:0] x_low_q;
+  logic        [X_HIGH_W-1:0] x_high_q;
+  logic signed [     X_W-1:0] x_sum;
+
+  assign cross_minus = X_W'($signed(snap.cross_minus));
+  assign cross_plus  = X_W'($signed(snap.cross_plus));
+  assign cp_inverse  = ~(X_W'(f4_cp) <<< 1);
+
+  // X is kept in two halves to shorten the carry chain. The carry out of the
+  // low half enters the high half one step later, and the last one at
+  // SUMS_STEP. Subtracting 2*cp is done as adding its inverse plus one.
   always_ff @(posedge clk) begin
     if (start) begin
-      x_sum <= X_W'($signed(snap.cross_minus)) + X_W'($signed(snap.cross_plus));
+      x_low_q  <= {1'b0, cross_minus[X_LOW_W-1:0]} + {1'b0, cross_plus[X_LOW_W-1:0]};
+      x_high_q <= cross_minus[X_W-1:X_LOW_W] + cross_plus[X_W-1:X_LOW_W];
     end else if (pass1_f4 && stage_tag[F4].lane != LB'(LANES - 1)) begin
-      x_sum <= x_sum - (X_W'(f4_cp) <<< 1);
+      x_low_q  <= {1'b0, x_low_q[X_LOW_W-1:0]} + {1'b0, cp_inverse[X_LOW_W-1:0]} + 1'b1;
+      x_high_q <= x_high_q + cp_inverse[X_W-1:X_LOW_W] + X_HIGH_W'(x_low_q[X_LOW_W]);
+    end else if (at_sums) begin
+      x_low_q[X_LOW_W] <= 1'b0;
+      x_high_q         <= x_high_q + X_HIGH_W'(x_low_q[X_LOW_W]);
     end
   end
+
+  assign x_sum = {x_high_q, x_low_q[X_LOW_W-1:0]};
 
   // mean-removed sums at F5
   always_ff @(posedge clk) begin
@@ -372,6 +399,27 @@ module chg_error #(
       pr_prev <= f5_pr;
     end
   end
+
+  // neighbor powers for h
+  logic signed [FRONT_W-1:0] pw_back1;
+  logic signed [FRONT_W-1:0] pw_back2;
+  logic signed [FRONT_W-1:0] pw_first;
+  logic signed [FRONT_W-1:0] pw_ahead;
+
+  // Pass 2 reuses its own pw stream rather than a per-lane store. When lane m
+  // is at F6, pw[m+1] is at F5 and pw[m-1] is two entries back, so h trails
+  // the lane's other values by one step. Lane LANES-1 takes pw[0] from a copy.
+  always_ff @(posedge clk) begin
+    if (stage_tag[F5].valid) begin
+      pw_back1 <= f5_pw;
+      pw_back2 <= pw_back1;
+    end
+    if (stage_tag[F5].valid && stage_tag[F5].lane == '0) begin
+      pw_first <= f5_pw;
+    end
+  end
+
+  assign pw_ahead = (stage_tag[F6].lane == LB'(LANES - 1)) ? pw_first : f5_pw;
 
   // block figures
   logic signed [FRONT_W-1:0] p_value;
@@ -569,28 +617,71 @@ module chg_error #(
 
   // 0: P, then pw - P (e_g)
   // 1: A_lag, then lg - A_lag (a)
-  // 2: A_pair, then pr - pr[m-1] (e_s)
-  // 3: X, then mean - A_mean (e_k)
-  localparam int NORMS = 4;
+  // 2: A_pair, then pr - pr[m-1] (s)
+  // 3: X >>> LB, then mean - A_mean (e_k)
+  // 4: pass 2 only, pw[m+1] - pw[m-1] (h), one step later
+  localparam int NORMS = 5;
   localparam int NORM_G = 0;
   localparam int NORM_A = 1;
   localparam int NORM_S = 2;
   localparam int NORM_K = 3;
+  localparam int NORM_H = 4;
+  localparam int HALF_W = NORM_W / 2;
+  localparam int UPPER_W = NORM_W - HALF_W;
 
-  norm_value_t                 norm_value    [NORMS];
-  norm_amount_t                norm_amount   [NORMS];
-  logic                        norm_zero     [NORMS];
-  logic                        norm_in_valid;
-  logic                        norm_out_valid[NORMS];
-  logic signed  [      EW-1:0] norm_result   [NORMS];
+  norm_value_t                 norm_minuend   [NORMS];
+  norm_value_t                 norm_subtrahend[NORMS];
+  logic         [    HALF_W:0] norm_low_q     [NORMS];
+  logic         [ UPPER_W-1:0] norm_high_q    [NORMS];
+  norm_value_t                 norm_joined    [NORMS];
+  norm_value_t                 norm_value     [NORMS];
+  norm_amount_t                norm_amount    [NORMS];
+  logic                        norm_zero      [NORMS];
+  logic         [   NORMS-1:0] norm_in_valid;
+  logic                        norm_out_valid [NORMS];
+  logic signed  [      EW-1:0] norm_result    [NORMS];
   logic         [AMOUNT_W-1:0] k_amount_q;
   logic                        k_zero_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      norm_in_valid <= 1'b0;
+      norm_in_valid <= '0;
     end else begin
-      norm_in_valid <= at_figures || pass2_f5;
+      norm_in_valid         <= {NORMS{at_figures || pass2_f6}};
+      norm_in_valid[NORM_H] <= pass2_f7;
+    end
+  end
+
+  // pass 2 differences
+  always_comb begin
+    norm_minuend[NORM_G]    = NORM_W'(f5_pw);
+    norm_subtrahend[NORM_G] = NORM_W'(p_value);
+    norm_minuend[NORM_A]    = NORM_W'(f5_lg);
+    norm_subtrahend[NORM_A] = NORM_W'(a_lag);
+    norm_minuend[NORM_S]    = NORM_W'(f5_pr);
+    norm_subtrahend[NORM_S] = NORM_W'(pr_prev);
+    norm_minuend[NORM_K]    = NORM_W'(f5_mean);
+    norm_subtrahend[NORM_K] = NORM_W'(a_mean);
+    norm_minuend[NORM_H]    = NORM_W'(pw_ahead);
+    norm_subtrahend[NORM_H] = NORM_W'(pw_back2);
+  end
+
+  // The differences are formed in halves over two steps, with the borrow of
+  // the low half registered, to keep the carry chains within one clock.
+  always_ff @(posedge clk) begin
+    for (int index = 0; index < NORMS; index++) begin
+      norm_low_q[index] <= {1'b0, norm_minuend[index][HALF_W-1:0]}
+          - {1'b0, norm_subtrahend[index][HALF_W-1:0]};
+      norm_high_q[index] <= norm_minuend[index][NORM_W-1:HALF_W]
+          - norm_subtrahend[index][NORM_W-1:HALF_W];
+    end
+  end
+
+  always_comb begin
+    for (int index = 0; index < NORMS; index++) begin
+      norm_joined[index] = {
+        norm_high_q[index] - UPPER_W'(norm_low_q[index][HALF_W]), norm_low_q[index][HALF_W-1:0]
+      };
     end
   end
 
@@ -600,17 +691,18 @@ module chg_error #(
       norm_value[NORM_G] <= NORM_W'(p_value);
       norm_value[NORM_A] <= NORM_W'(a_lag);
       norm_value[NORM_S] <= NORM_W'(a_pair);
-      norm_value[NORM_K] <= NORM_W'(x_sum);
+      norm_value[NORM_K] <= NORM_W'(x_sum >>> LB);
       k_amount_q         <= AMOUNT_W'(p_top_q);
       k_zero_q           <= !p_positive_q;
     end else begin
-      norm_value[NORM_G] <= NORM_W'(f5_pw) - NORM_W'(p_value);
-      norm_value[NORM_A] <= NORM_W'(f5_lg) - NORM_W'(a_lag);
-      norm_value[NORM_S] <= NORM_W'(f5_pr) - NORM_W'(pr_prev);
-      norm_value[NORM_K] <= NORM_W'(f5_mean) - NORM_W'(a_mean);
+      norm_value[NORM_G] <= norm_joined[NORM_G];
+      norm_value[NORM_A] <= norm_joined[NORM_A];
+      norm_value[NORM_S] <= norm_joined[NORM_S];
+      norm_value[NORM_K] <= norm_joined[NORM_K];
       k_amount_q         <= AMOUNT_W'(block_log2) + AMOUNT_W'(WIDTH);
       k_zero_q           <= 1'b0;
     end
+    norm_value[NORM_H] <= norm_joined[NORM_H];
   end
 
   always_comb begin
@@ -630,7 +722,7 @@ module chg_error #(
     ) u_norm (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (norm_in_valid),
+      .in_valid (norm_in_valid[index]),
       .value    (norm_value[index]),
       .amount   (norm_amount[index]),
       .zero     (norm_zero[index]),
@@ -660,19 +752,35 @@ module chg_error #(
 
   // P side: nP*nX, then nP*nP, then nP*a per lane
   // lag side: nL*nR, then nL*e_g per lane
+  // skew side: nP*s per lane
+  // neighbor side: nR*h per lane
+  logic signed [       EW-1:0] a_q;
+  logic signed [       EW-1:0] s_q;
+  logic signed [       EW-1:0] e_g_q;
   logic signed [       EW-1:0] p_operand;
   logic signed [       EW-1:0] lag_operand;
   logic                        p_in_valid;
   logic                        lag_in_valid;
   logic                        p_out_valid;
   logic                        lag_out_valid;
+  logic                        skew_out_valid;
+  logic                        neighbor_out_valid;
   logic signed [PRODUCT_W-1:0] p_product;
   logic signed [PRODUCT_W-1:0] lag_product;
+  logic signed [PRODUCT_W-1:0] skew_product;
+  logic signed [PRODUCT_W-1:0] neighbor_product;
 
-  assign p_operand    = at_mult ? norm_x_q : at_square ? norm_p_q : norm_result[NORM_A];
-  assign lag_operand  = at_mult ? norm_pair_q : norm_result[NORM_G];
-  assign p_in_valid   = at_mult || at_square || pass2_norm;
-  assign lag_in_valid = at_mult || pass2_norm;
+  // a, s and e_g wait a step for h
+  always_ff @(posedge clk) begin
+    a_q   <= norm_result[NORM_A];
+    s_q   <= norm_result[NORM_S];
+    e_g_q <= norm_result[NORM_G];
+  end
+
+  assign p_operand    = at_mult ? norm_x_q : at_square ? norm_p_q : a_q;
+  assign lag_operand  = at_mult ? norm_pair_q : e_g_q;
+  assign p_in_valid   = at_mult || at_square || pass2_mult;
+  assign lag_in_valid = at_mult || pass2_mult;
 
   chg_error_mult #(
     .CFG(CFG)
@@ -698,6 +806,30 @@ module chg_error #(
     .product  (lag_product)
   );
 
+  chg_error_mult #(
+    .CFG(CFG)
+  ) u_skew_mult (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .in_valid (pass2_mult),
+    .a        (norm_p_q),
+    .b        (s_q),
+    .out_valid(skew_out_valid),
+    .product  (skew_product)
+  );
+
+  chg_error_mult #(
+    .CFG(CFG)
+  ) u_neighbor_mult (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .in_valid (pass2_mult),
+    .a        (norm_pair_q),
+    .b        (norm_result[NORM_H]),
+    .out_valid(neighbor_out_valid),
+    .product  (neighbor_product)
+  );
+
   // ==========================================================================
   // Pass 1 D and B freeze
   // ==========================================================================
@@ -705,31 +837,44 @@ module chg_error #(
   localparam int D_LOW_W = D_W / 2;
   localparam int D_HIGH_W = D_W - D_LOW_W;
 
-  logic signed [     D_W-1:0] cross_product_q;
-  logic signed [     D_W-1:0] pair_term_q;
-  logic        [   D_LOW_W:0] d_low_q;
+  logic signed [     D_W-1:0] p_shifted;
+  logic signed [     D_W-1:0] p_once;
+  logic signed [     D_W-1:0] lag_shifted;
+  logic signed [     D_W-1:0] lag_once;
+  logic signed [ D_LOW_W+1:0] d_low_q;
   logic        [D_HIGH_W-1:0] d_high_q;
   logic signed [     D_W-1:0] d_q;
+  logic        [   D_LOW_W:0] square_low_q;
+  logic        [D_HIGH_W-1:0] square_high_q;
   logic signed [     D_W-1:0] square_term_q;
   logic        [     D_W-1:0] d_magnitude_q;
   logic                       d_negative_q;
   logic        [     D_W-1:0] freeze_floor_q;
 
   // 2*(LANES-1)*x and (LANES-1)*x as shifts and a subtract
+  assign p_shifted   = D_W'(p_product) <<< LB;
+  assign p_once      = D_W'(p_product);
+  assign lag_shifted = D_W'(lag_product) <<< (LB + 1);
+  assign lag_once    = D_W'(lag_product) <<< 1;
+
+  // The wide sums are split over two steps, with the carry or borrow of the
+  // low half registered, to keep the carry chains within one clock. The low
+  // half of D carries -1, 0 or +1.
   always_ff @(posedge clk) begin
     if (at_product) begin
-      cross_product_q <= D_W'(p_product);
-      pair_term_q     <= (D_W'(lag_product) <<< (LB + 1)) - (D_W'(lag_product) <<< 1);
+      d_low_q <= {2'b0, p_shifted[D_LOW_W-1:0]} - {2'b0, lag_shifted[D_LOW_W-1:0]}
+          + {2'b0, lag_once[D_LOW_W-1:0]};
+      d_high_q <= p_shifted[D_W-1:D_LOW_W] - lag_shifted[D_W-1:D_LOW_W] + lag_once[D_W-1:D_LOW_W];
     end
-    // The wide difference is split over two steps, with the borrow of the
-    // low half registered, to keep the carry chain within one clock.
     if (at_d) begin
-      d_low_q       <= {1'b0, cross_product_q[D_LOW_W-1:0]} - {1'b0, pair_term_q[D_LOW_W-1:0]};
-      d_high_q      <= cross_product_q[D_W-1:D_LOW_W] - pair_term_q[D_W-1:D_LOW_W];
-      square_term_q <= (D_W'(p_product) <<< LB) - D_W'(p_product);
+      d_q           <= {d_high_q + D_HIGH_W'(d_low_q >>> D_LOW_W), d_low_q[D_LOW_W-1:0]};
+      square_low_q  <= {1'b0, p_shifted[D_LOW_W-1:0]} - {1'b0, p_once[D_LOW_W-1:0]};
+      square_high_q <= p_shifted[D_W-1:D_LOW_W] - p_once[D_W-1:D_LOW_W];
     end
     if (at_join) begin
-      d_q <= {d_high_q - D_HIGH_W'(d_low_q[D_LOW_W]), d_low_q[D_LOW_W-1:0]};
+      square_term_q <= {
+        square_high_q - D_HIGH_W'(square_low_q[D_LOW_W]), square_low_q[D_LOW_W-1:0]
+      };
     end
     if (at_floor) begin
       d_magnitude_q  <= d_q[D_W-1] ? D_W'(-d_q) : D_W'(d_q);
@@ -764,41 +909,66 @@ module chg_error #(
   // Pass 2 errors
   // ==========================================================================
 
-  // e_k, e_g and e_s wait for e_b
-  logic signed [     EW-1:0] e_k_delay   [NORM_OUT+1:ERR_STAGE-1];
-  logic signed [     EW-1:0] e_g_delay   [NORM_OUT+1:ERR_STAGE-1];
-  logic signed [     EW-1:0] e_s_delay   [NORM_OUT+1:ERR_STAGE-1];
-  logic signed [ DIFF_W-1:0] diff_q;
-  logic signed [ DIFF_W-1:0] diff_biased;
-  logic signed [TRUNC_W-1:0] trunc_q;
-  logic signed [     EW-1:0] e_b;
+  // e_k and e_g wait for e_s and e_b
+  logic signed [EW-1:0] e_k_delay[  MULT_IN:ERR_STAGE-1];
+  logic signed [EW-1:0] e_g_delay[MULT_IN+1:ERR_STAGE-1];
 
   always_ff @(posedge clk) begin
-    e_k_delay[NORM_OUT+1] <= norm_result[NORM_K];
-    e_g_delay[NORM_OUT+1] <= norm_result[NORM_G];
-    e_s_delay[NORM_OUT+1] <= norm_result[NORM_S];
-    for (int stage = NORM_OUT + 2; stage < ERR_STAGE; stage++) begin
+    e_k_delay[MULT_IN]   <= norm_result[NORM_K];
+    e_g_delay[MULT_IN+1] <= e_g_q;
+    for (int stage = MULT_IN + 1; stage < ERR_STAGE; stage++) begin
       e_k_delay[stage] <= e_k_delay[stage-1];
+    end
+    for (int stage = MULT_IN + 2; stage < ERR_STAGE; stage++) begin
       e_g_delay[stage] <= e_g_delay[stage-1];
-      e_s_delay[stage] <= e_s_delay[stage-1];
     end
   end
 
-  // nP*a - nL*e_g, truncated toward zero by EF
-  assign diff_biased = diff_q[DIFF_W-1] ? diff_q + TRUNC_BIAS : diff_q;
+  // e_s = nP*s - (nR*h >>> 1) and e_b = nP*a - nL*e_g, truncated by EF
+  localparam int ERRORS = 2;
+  localparam int ERROR_S = 0;
+  localparam int ERROR_B = 1;
 
+  logic signed [PRODUCT_W-1:0] error_minuend   [ERRORS];
+  logic signed [PRODUCT_W-1:0] error_subtrahend[ERRORS];
+  logic        [         EF:0] error_low_q     [ERRORS];
+  logic signed [  TRUNC_W-1:0] error_high_q    [ERRORS];
+  logic signed [  TRUNC_W-1:0] floor_q         [ERRORS];
+  logic                        sticky_q        [ERRORS];
+  logic                        round_up        [ERRORS];
+  logic signed [       EW-1:0] error_value     [ERRORS];
+
+  assign error_minuend[ERROR_S]    = skew_product;
+  assign error_subtrahend[ERROR_S] = neighbor_product >>> 1;
+  assign error_minuend[ERROR_B]    = p_product;
+  assign error_subtrahend[ERROR_B] = lag_product;
+
+  // The difference is split at EF, where it is also truncated. The high part
+  // less the borrow of the low part is the floor of the quotient, and a
+  // negative quotient with nonzero low bits is rounded up toward zero.
   always_ff @(posedge clk) begin
-    diff_q  <= DIFF_W'(p_product) - DIFF_W'(lag_product);
-    trunc_q <= TRUNC_W'(diff_biased >>> EF);
+    for (int index = 0; index < ERRORS; index++) begin
+      error_low_q[index] <= {1'b0, error_minuend[index][EF-1:0]}
+          - {1'b0, error_subtrahend[index][EF-1:0]};
+      error_high_q[index] <= TRUNC_W'(error_minuend[index] >>> EF)
+          - TRUNC_W'(error_subtrahend[index] >>> EF);
+      floor_q[index] <= error_high_q[index] - TRUNC_W'(error_low_q[index][EF]);
+      sticky_q[index] <= |error_low_q[index][EF-1:0];
+    end
   end
 
+  // Saturation is decided on the floor, so it runs beside the rounding. A
+  // floor of -E_LIMIT - 1 rounds up at most to -E_LIMIT, the saturated value.
   always_comb begin
-    if (trunc_q > E_LIMIT) begin
-      e_b = EW'(E_LIMIT);
-    end else if (trunc_q < -E_LIMIT) begin
-      e_b = EW'(-E_LIMIT);
-    end else begin
-      e_b = EW'(trunc_q);
+    for (int index = 0; index < ERRORS; index++) begin
+      round_up[index] = floor_q[index][TRUNC_W-1] && sticky_q[index];
+      if (floor_q[index] > E_LIMIT) begin
+        error_value[index] = EW'(E_LIMIT);
+      end else if (floor_q[index] < -E_LIMIT) begin
+        error_value[index] = EW'(-E_LIMIT);
+      end else begin
+        error_value[index] = EW'(floor_q[index]) + EW'(round_up[index]);
+      end
     end
   end
 
@@ -814,8 +984,8 @@ module chg_error #(
         err_q.lane <= stage_tag[ERR_STAGE-1].lane;
         err_q.e_k  <= e_k_delay[ERR_STAGE-1];
         err_q.e_g  <= e_g_delay[ERR_STAGE-1];
-        err_q.e_s  <= e_s_delay[ERR_STAGE-1];
-        err_q.e_b  <= e_b;
+        err_q.e_s  <= error_value[ERROR_S];
+        err_q.e_b  <= error_value[ERROR_B];
       end
     end
   end
@@ -906,27 +1076,157 @@ module chg_error #(
 
   a_shared_slots :
   assert property (@(posedge clk) disable iff (check_off)
-      !(at_figures && pass2_f5) && !((at_mult || at_square) && pass2_norm))
+      !(at_figures && pass2_f6) && !((at_mult || at_square) && pass2_mult))
   else $error("chg_error: pass 1 and pass 2 meet on a shared normalizer or multiplier");
 
-  for (genvar index = 0; index < NORMS; index++) begin : g_norm_check
+  localparam int F8 = F7 + 1;
+  localparam int PRODUCT_STAGE = MULT_IN + 2;
+
+  logic pass2_f8;
+  logic pass2_norm;
+  logic pass2_product;
+
+  assign pass2_f8      = stage_tag[F8].valid && stage_tag[F8].pass2;
+  assign pass2_norm    = stage_tag[NORM_OUT].valid && stage_tag[NORM_OUT].pass2;
+  assign pass2_product = stage_tag[PRODUCT_STAGE].valid && stage_tag[PRODUCT_STAGE].pass2;
+
+  for (genvar index = 0; index < NORM_H; index++) begin : g_norm_check
     a_norm_valid :
     assert property (@(posedge clk) disable iff (check_off) norm_out_valid[index]
         == (at_normed || pass2_norm))
     else $error("chg_error: normalizer out of step with the schedule");
+
+    norm_value_t difference;
+
+    assign difference = norm_minuend[index] - norm_subtrahend[index];
+
+    a_norm_input :
+    assert property (@(posedge clk) disable iff (check_off) pass2_f7 |-> norm_value[index] == $past(
+        difference, 2
+    ))
+    else $error("chg_error: split difference of a normalizer input is wrong");
   end
 
-  localparam int PRODUCT_STAGE = NORM_OUT + 2;
+  a_neighbor_valid :
+  assert property (@(posedge clk) disable iff (check_off) norm_out_valid[NORM_H] == pass2_mult)
+  else $error("chg_error: h normalizer out of step with the schedule");
 
-  logic pass2_product;
+  norm_value_t neighbor_difference;
 
-  assign pass2_product = stage_tag[PRODUCT_STAGE].valid && stage_tag[PRODUCT_STAGE].pass2;
+  assign neighbor_difference = norm_minuend[NORM_H] - norm_subtrahend[NORM_H];
+
+  a_neighbor_input :
+  assert property (@(posedge clk) disable iff (check_off) pass2_f8 |-> norm_value[NORM_H] == $past(
+      neighbor_difference, 2
+  ))
+  else $error("chg_error: split difference of the h input is wrong");
+
+  // lanes behind the neighbor powers
+  logic [LB-1:0] back1_lane;
+  logic [LB-1:0] back2_lane;
+  logic          first_seen;
+  logic          ahead_lane_ok;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      back1_lane <= '0;
+      back2_lane <= '0;
+      first_seen <= 1'b0;
+    end else begin
+      if (start) begin
+        first_seen <= 1'b0;
+      end else if (stage_tag[F5].valid && stage_tag[F5].lane == '0) begin
+        first_seen <= 1'b1;
+      end
+      if (stage_tag[F5].valid) begin
+        back1_lane <= stage_tag[F5].lane;
+        back2_lane <= back1_lane;
+      end
+    end
+  end
+
+  assign ahead_lane_ok = (stage_tag[F6].lane == LB'(LANES - 1)) ? first_seen
+      : stage_tag[F5].valid && stage_tag[F5].pass2 && stage_tag[F5].lane == stage_tag[F6].lane + 1'b1;
+
+  a_neighbor_lanes :
+  assert property (@(posedge clk) disable iff (check_off) pass2_f6 |-> ahead_lane_ok
+      && back2_lane == stage_tag[F6].lane - 1'b1)
+  else $error("chg_error: h formed from the wrong lanes");
+
+  if (LANES == 2) begin : g_two_lanes
+    a_neighbor_zero :
+    assert property (@(posedge clk) disable iff (check_off) pass2_mult |-> norm_result[NORM_H]
+        == '0)
+    else $error("chg_error: h nonzero with two lanes");
+  end
 
   a_mult_valid :
   assert property (@(posedge clk) disable iff (check_off) p_out_valid == (at_product
       || at_d || pass2_product) && lag_out_valid == (at_product
-      || pass2_product))
+      || pass2_product) && skew_out_valid == pass2_product
+      && neighbor_out_valid == pass2_product)
   else $error("chg_error: multiplier out of step with the schedule");
+
+  // sat(trunc(value, EF)) written out
+  function automatic logic signed [EW-1:0] toward_zero(logic signed [DIFF_W:0] value);
+    logic signed [DIFF_W:0] magnitude;
+    logic signed [DIFF_W:0] quotient;
+    magnitude = (value < 0) ? -value : value;
+    quotient  = magnitude >>> EF;
+    quotient  = (value < 0) ? -quotient : quotient;
+    if (quotient > (DIFF_W + 1)'(E_LIMIT)) begin
+      return EW'(E_LIMIT);
+    end else if (quotient < -(DIFF_W + 1)'(E_LIMIT)) begin
+      return EW'(-E_LIMIT);
+    end
+    return EW'(quotient);
+  endfunction
+
+  for (genvar index = 0; index < ERRORS; index++) begin : g_error_check
+    logic signed [DIFF_W:0] difference;
+
+    assign difference = (DIFF_W + 1)'(error_minuend[index])
+        - (DIFF_W + 1)'(error_subtrahend[index]);
+
+    a_error_value :
+    assert property (@(posedge clk) disable iff (check_off) pass2_err |-> error_value[index]
+        == toward_zero(
+        $past(difference, 2)
+    ))
+    else $error("chg_error: split truncation of an error is wrong");
+  end
+
+  // D and the freeze floor term against single-adder references
+  logic signed [D_W-1:0] d_check;
+  logic signed [D_W-1:0] square_check;
+
+  assign d_check      = p_shifted - lag_shifted + lag_once;
+  assign square_check = p_shifted - p_once;
+
+  a_d_value :
+  assert property (@(posedge clk) disable iff (check_off) at_join |-> d_q == $past(d_check, 2))
+  else $error("chg_error: split D is wrong");
+
+  a_square_term :
+  assert property (@(posedge clk) disable iff (check_off) at_floor |-> square_term_q == $past(
+      square_check, 2
+  ))
+  else $error("chg_error: split freeze floor term is wrong");
+
+  // X against a single-adder reference
+  logic signed [X_W-1:0] x_check;
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      x_check <= cross_minus + cross_plus;
+    end else if (pass1_f4 && stage_tag[F4].lane != LB'(LANES - 1)) begin
+      x_check <= x_check - (X_W'(f4_cp) <<< 1);
+    end
+  end
+
+  a_x_sum :
+  assert property (@(posedge clk) disable iff (check_off) at_figures |-> x_sum == x_check)
+  else $error("chg_error: split accumulation of X is wrong");
 `endif
 
 endmodule
