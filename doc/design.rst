@@ -476,3 +476,103 @@ writes to the shadow bank, commits and clamp writes made while the engine
 owns the shadow bank end with PSLVERR and have no effect. A software write to
 the shadow bank is saturated to the clamps in force. Staged clamps take force
 only at a commit.
+
+9. Calibration performance
+==========================
+
+9.1 Gears and misadjustment
+---------------------------
+
+The gears follow the steady-state LMS analysis of "Reconfigurable Structures
+for Direct Equalisation in Mobile Receivers" (F. Riera Palou, 2002),
+section 4.4 "Steady state LMS-MSE analysis for the LE". There the excess mean
+square error is Tr[R K], where K is the covariance of the coefficient error,
+made of a gradient-noise part that grows with the step and a lag part that
+grows as the step shrinks against a drifting optimum. For this engine R is
+diagonal to first order: the interleaving spur is the sum over the fields of
+w_f V_f, where V_f is the variance of field f about its least-squares value
+in LSB^2 and w_f the spur power that one LSB^2 of that field adds.
+
+Each field sees, per block, an error whose sign is wrong with a probability
+set by the error noise. With the error noise expressed in coefficient LSB as
+sigma_c and a sign step of delta = 2^q LSB, the stationary variance is
+
+.. code-block:: text
+
+   V = sqrt(pi/8) * delta * sigma_c + 1/12
+   tau = sigma_c / (sqrt(2/pi) * delta)      (time constant in blocks)
+
+The 1/12 is the bank's own quantization. The lag part is below the gradient
+part for any drift slower than one LSB per tau blocks, so the tracking gear
+uses the smallest step that keeps tau within a few hundred blocks. The
+acquisition gear starts from large steps and lets the step rule of
+section 6.2 bring q down, and the spectral-null warning of the same thesis
+(section 2.3, where a null in the input spectrum stretches convergence) is
+the reason for the B freeze on a small D. The predicted and measured figures
+below were taken on the C model (``python3 dv/convmodel/misadjust.py``) with
+noise over 0.02 to 0.08 of the full rate, 127 tracking blocks of 2^16 words,
+started from the least-squares bank.
+
+=====  ============  =====  ===========  ===========  ===========
+Field  sigma_c, LSB  q      tau, blocks  V predicted  V measured
+=====  ============  =====  ===========  ===========  ===========
+K      2.9           0      4            1.9          4.1
+G      1298          2      407          1217         1486
+S      521           3      82           2358         5232
+B      35397         0      44363        95           153
+=====  ============  =====  ===========  ===========  ===========
+
+The predicted excess spur is -81.2 dBc and the measured one -83.6 dBc. Both
+are more than 20 dB below the spur left by the least-squares bank at the
+output (-57.5 dBc, set by the 12-bit quantization), so the misadjustment
+costs less than 0.1 dB there.
+
+9.2 Algorithm gate
+------------------
+
+The C model, which the RTL matches bit for bit, was run in closed loop on the
+converter model (``python3 dv/convmodel/gate.py --gears reset``): mismatch drawn
+within gain +-1%, offset +-0.5% of full scale, skew +-0.3% of the sample
+period and bandwidth +-3%, 2^21 words, reset gears, noise at -16 dBFS rms.
+The spur is measured on the corrected 12-bit output over its last 2^16
+words, against the same datapath run with the least-squares bank. The
+coefficient errors are rms over the lanes, in LSB, after removing each
+field's lane mean, which the engine does not observe.
+
+=================  =====  =====  =====  =====  ======  =========================  ========
+Case               K      G      S      B      Lanes   Spur before/after/optimum  Settled
+=================  =====  =====  =====  =====  ======  =========================  ========
+noise 0.02-0.08    35     469    635    711    8       -25.2 / -56.4 / -57.5      1.02M
+noise 0-0.05       77     105    463    479    8       -25.2 / -56.5 / -56.4      0.35M
+tone 0.0503        23     5      15     0      8       -38.8 / -102.0 / -89.8     1.34M
+noise 0.02-0.08    3      1      17     1737   2       -27.8 / -75.6 / -76.1      1.15M
+tone               20     16     13     0      2       -42.3 / -103.5 / -103.9    1.40M
+noise 0.02-0.08    2458   1793   1250   3947   16      -28.9 / -55.2 / -67.6      0.85M
+tone               14     12     396    0      16      -40.5 / -78.5 / -109.3     0.46M
+=================  =====  =====  =====  =====  ======  =========================  ========
+
+B is frozen on tones and at two lanes on noise (D below its threshold), as
+section 5.3 intends. The leading-one factor c = P/2^L(P) was swept from 1.04
+to 1.93 on the default build: the loop converges at every level, and the
+residual spur is 1.3 to 2.2 dB above the optimum, rising with the input level
+(section 10 lists the miss). The 16-lane builds use the default gears
+shifted by C - 18 and miss the optimum by 12 to 31 dB. The targets apply to
+the default build only.
+
+10. Known limitations
+=====================
+
+The limitations below were found by the gate and by review. They are also
+listed in the README.
+
+* B is frozen whenever D is small. For flat noise from 0 to 0.373 of the full
+  rate at eight lanes D/((LANES-1)P^2) is 0.0049, B stays at its reset value
+  and the residual spur is about 3 dB above the 3-tap optimum. A statistic
+  at another lag would be needed to observe B there.
+* On noise above about -14 dBFS rms the residual spur of the default build
+  is 1.7 to 2.2 dB above the optimum, beyond the 1.5 dB target.
+* B moves slowly on noise (its time constant is several thousand blocks in
+  tracking), so convergence of B to its least-squares value has not been
+  shown within 2^21 words.
+* The default gears are tuned for the default build only. The 16-lane builds
+  converge but stay well above the optimum.
