@@ -19,7 +19,7 @@ JOBS         ?= 4
 BUILDS       := default b2w8c14 b4w14c20 b16w14c20 b16w8c14 b2w14c20
 cfg_of        = CFG_$(if $(filter default,$(1)),DEFAULT,$(shell echo $(1) | tr a-z A-Z))
 
-.PHONY: all ci lint test elab synth formal mutants clean model-test unit-test top-test verilator-test
+.PHONY: all ci lint test elab synth formal gate misadjust mutants clean model-test unit-test top-test verilator-test
 
 all: lint test elab
 
@@ -81,6 +81,26 @@ synth:
 	@mkdir -p $(BUILD_DIR)/synth
 	$(call synth_run,$(RTL_LIST),$(TOP),syn/chg_tiadc.sdc,$(BUILD_DIR)/synth,CHG_BUILD=CFG_DEFAULT)
 	@python3 scripts/synth_summary.py $(BUILD_DIR)/synth
+
+# ----------------------------------------------------------------------------
+# Algorithm gate on the C model (converter model in NumPy and SciPy)
+# ----------------------------------------------------------------------------
+
+PYLIB        := $(BUILD_DIR)/pylib
+PYTHON_ENV   := PYTHONPATH=$(abspath $(PYLIB))
+
+$(PYLIB)/.installed: dv/convmodel/requirements.txt
+	python3 -m pip install --quiet --target $(PYLIB) -r $<
+	@touch $@
+
+gate: $(PYLIB)/.installed
+	@mkdir -p $(BUILD_DIR)/gate
+	$(PYTHON_ENV) python3 dv/convmodel/gate.py --build-dir $(BUILD_DIR)/gate --gears reset \
+	  --json $(BUILD_DIR)/gate/results.json
+
+misadjust: $(PYLIB)/.installed
+	@mkdir -p $(BUILD_DIR)/misadjust
+	$(PYTHON_ENV) python3 dv/convmodel/misadjust.py --build-dir $(BUILD_DIR)/misadjust
 
 # ----------------------------------------------------------------------------
 # Formal proofs

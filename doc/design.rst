@@ -509,7 +509,7 @@ acquisition gear starts from large steps and lets the step rule of
 section 6.2 bring q down, and the spectral-null warning of the same thesis
 (section 2.3, where a null in the input spectrum stretches convergence) is
 the reason for the B freeze on a small D. The predicted and measured figures
-below were taken on the C model (``python3 dv/convmodel/misadjust.py``) with
+below were taken on the C model (``make misadjust``) with
 noise over 0.02 to 0.08 of the full rate, 127 tracking blocks of 2^16 words,
 started from the least-squares bank.
 
@@ -531,7 +531,7 @@ costs less than 0.1 dB there.
 ------------------
 
 The C model, which the RTL matches bit for bit, was run in closed loop on the
-converter model (``python3 dv/convmodel/gate.py --gears reset``): mismatch drawn
+converter model (``make gate``): mismatch drawn
 within gain +-1%, offset +-0.5% of full scale, skew +-0.3% of the sample
 period and bandwidth +-3%, 2^21 words, reset gears, noise at -16 dBFS rms.
 The spur is measured on the corrected 12-bit output over its last 2^16
