@@ -34,7 +34,6 @@ module chg_error #(
   localparam int COEF_W = CFG.coef_w;
   localparam int LB = chg_pkg::lane_bits(CFG);
   localparam int MF = chg_pkg::MEAN_FRAC;
-  localparam int KF = chg_pkg::k_frac(CFG);
   localparam int EF = chg_pkg::err_frac(CFG);
   localparam int EW = chg_pkg::err_w(CFG);
   localparam int SEQ_LEN = chg_pkg::seq_len(CFG);
@@ -56,9 +55,6 @@ module chg_error #(
   localparam int RAW_W = max_of(MEAN_W, K_TERM_W) + 1;
 
   // lane sums and block figures
-  localparam int MEAN_SUM_W = MEAN_W + LB;
-  localparam int POWER_SUM_W = POWER_W + LB;
-  localparam int LAG_SUM_W = PAIR_W + LB;
   localparam int SUM_W = FRONT_W + LB;
   localparam int X_W = max_of(CROSS_W + 1, C2_W + LB + 1) + 1;
   localparam int DEGEN_W = SUM_W + 2;
@@ -85,6 +81,7 @@ module chg_error #(
   // The pass 2 gap keeps both multipliers free for the pass 1 products.
   localparam int GAP = 5;
   localparam int PASS2_STEP = LANES + GAP;
+  localparam int SPREAD_STEP = LANES + 4;
   localparam int SUMS_STEP = LANES + 5;
   localparam int FIGURE_STEP = SUMS_STEP + 1;
   localparam int LEVEL_STEP = SUMS_STEP + 1;
@@ -103,6 +100,7 @@ module chg_error #(
   // lane pipeline stages, counted from the issue step
   localparam int F1 = 1;
   localparam int F2 = 2;
+  localparam int F3 = 3;
   localparam int F4 = 4;
   localparam int F5 = 5;
   localparam int F6 = 6;
@@ -138,6 +136,7 @@ module chg_error #(
   assign decide = busy_q && step_q == STEP_W'(LAST_STEP);
 
   // pass 1 steps
+  logic at_spread;
   logic at_sums;
   logic at_figures;
   logic at_level;
@@ -151,6 +150,7 @@ module chg_error #(
   logic at_floor;
   logic at_verdict;
 
+  assign at_spread   = busy_q && step_q == STEP_W'(SPREAD_STEP);
   assign at_sums     = busy_q && step_q == STEP_W'(SUMS_STEP);
   assign at_figures  = busy_q && step_q == STEP_W'(FIGURE_STEP);
   assign at_level    = busy_q && step_q == STEP_W'(LEVEL_STEP);
@@ -177,13 +177,11 @@ module chg_error #(
   logic          issue_valid;
   logic          issue_pass2;
   logic [LB-1:0] issue_lane;
-  logic [LB-1:0] next_lane;
 
   assign issue_pass2 = busy_q && step_q >= STEP_W'(PASS2_STEP)
       && step_q < STEP_W'(PASS2_STEP + LANES);
   assign issue_valid = issue_pass2 || (busy_q && step_q < STEP_W'(LANES));
   assign issue_lane = issue_pass2 ? LB'(step_q - STEP_W'(PASS2_STEP)) : LB'(step_q);
-  assign next_lane = issue_lane + 1'b1;
 
   tag_t stage_tag[1:ERR_STAGE];
 
@@ -203,8 +201,8 @@ module chg_error #(
   // pass membership of the stages in use
   logic pass1_f1;
   logic pass1_f2;
+  logic pass1_f3;
   logic pass1_f4;
-  logic pass1_f5;
   logic pass2_f6;
   logic pass2_f7;
   logic pass2_mult;
@@ -212,214 +210,94 @@ module chg_error #(
 
   assign pass1_f1   = stage_tag[F1].valid && !stage_tag[F1].pass2;
   assign pass1_f2   = stage_tag[F2].valid && !stage_tag[F2].pass2;
+  assign pass1_f3   = stage_tag[F3].valid && !stage_tag[F3].pass2;
   assign pass1_f4   = stage_tag[F4].valid && !stage_tag[F4].pass2;
-  assign pass1_f5   = stage_tag[F5].valid && !stage_tag[F5].pass2;
   assign pass2_f6   = stage_tag[F6].valid && stage_tag[F6].pass2;
   assign pass2_f7   = stage_tag[F7].valid && stage_tag[F7].pass2;
   assign pass2_mult = stage_tag[MULT_IN].valid && stage_tag[MULT_IN].pass2;
   assign pass2_err  = stage_tag[ERR_STAGE-1].valid && stage_tag[ERR_STAGE-1].pass2;
 
   // ==========================================================================
-  // Front end
+  // Front end and pass 1 sums
   // ==========================================================================
 
-  logic [LOG2_W-1:0] block_log2;
-  logic [LOG2_W-1:0] mu_shift;
-  logic [LOG2_W-1:0] c2_shift;
+  localparam int ALT_POS_W = $clog2(MEAN_W);
+
+  typedef logic signed [FRONT_W-1:0] front_value_t;
+  typedef logic signed [SUM_W-1:0] sum_t;
+  typedef logic signed [X_W-1:0] cross_t;
+  typedef logic signed [RAW_W-1:0] raw_t;
+
+  logic         [   LOG2_W-1:0] block_log2;
+  sum_t                         sum_mean;
+  sum_t                         sum_power;
+  sum_t                         sum_lag;
+  sum_t                         sum_pw;
+  sum_t                         sum_lg;
+  sum_t                         sum_pr;
+  cross_t                       x_sum;
+  logic                         alt_found;
+  logic         [ALT_POS_W-1:0] alt_top;
+  raw_t                         raw_max;
+  raw_t                         raw_min;
+  front_value_t                 f5_pw;
+  front_value_t                 f5_lg;
+  front_value_t                 f5_pr;
+  logic signed  [   MEAN_W-1:0] f5_mean;
+  front_value_t                 pr_prev;
+  front_value_t                 pw_ahead;
+  front_value_t                 pw_back2;
 
   assign block_log2 = snap.info.block_log2;
-  assign mu_shift   = block_log2 - LOG2_W'(MF);
-  assign c2_shift   = block_log2 - LOG2_W'(2 * MF);
 
-  // F1 lane read
-  logic signed [ MEAN_W-1:0] f1_mean;
-  logic signed [ MEAN_W-1:0] f1_mean_next;
-  logic        [POWER_W-1:0] f1_power;
-  logic signed [ PAIR_W-1:0] f1_lag;
-  logic signed [ PAIR_W-1:0] f1_pair;
-  logic signed [ MEAN_W-1:0] f1_alt;
-  logic signed [ COEF_W-1:0] f1_k;
-
-  always_ff @(posedge clk) begin
-    f1_mean      <= snap.mean[issue_lane];
-    f1_mean_next <= snap.mean[next_lane];
-    f1_power     <= snap.power[issue_lane];
-    f1_lag       <= snap.lag[issue_lane];
-    f1_pair      <= snap.pair[issue_lane];
-    f1_alt       <= snap.alt[issue_lane];
-    f1_k         <= active[issue_lane].k;
-  end
-
-  // F2 mean, raw mean and alt magnitude
-  logic signed [K_TERM_W-1:0] k_term;
-
-  assign k_term = (K_TERM_W'(f1_k) <<< block_log2) >>> KF;
-
-  logic signed [   MU_W-1:0] f2_mu;
-  logic signed [   MU_W-1:0] f2_mu_next;
-  logic        [ MEAN_W-1:0] f2_alt_magnitude;
-  logic signed [  RAW_W-1:0] f2_raw;
-  logic signed [ MEAN_W-1:0] f2_mean;
-  logic        [POWER_W-1:0] f2_power;
-  logic signed [ PAIR_W-1:0] f2_lag;
-  logic signed [ PAIR_W-1:0] f2_pair;
-
-  always_ff @(posedge clk) begin
-    f2_mu            <= MU_W'(f1_mean >>> mu_shift);
-    f2_mu_next       <= MU_W'(f1_mean_next >>> mu_shift);
-    f2_alt_magnitude <= f1_alt[MEAN_W-1] ? MEAN_W'(-f1_alt) : MEAN_W'(f1_alt);
-    f2_raw           <= RAW_W'(f1_mean) + RAW_W'(k_term);
-    f2_mean          <= f1_mean;
-    f2_power         <= f1_power;
-    f2_lag           <= f1_lag;
-    f2_pair          <= f1_pair;
-  end
-
-  // F3 products
-  logic signed [SQUARE_W-1:0] f3_square;
-  logic signed [SQUARE_W-1:0] f3_cross;
-  logic signed [  MEAN_W-1:0] f3_mean;
-  logic        [ POWER_W-1:0] f3_power;
-  logic signed [  PAIR_W-1:0] f3_lag;
-  logic signed [  PAIR_W-1:0] f3_pair;
-
-  always_ff @(posedge clk) begin
-    f3_square <= f2_mu * f2_mu;
-    f3_cross  <= f2_mu * f2_mu_next;
-    f3_mean   <= f2_mean;
-    f3_power  <= f2_power;
-    f3_lag    <= f2_lag;
-    f3_pair   <= f2_pair;
-  end
-
-  // F4 c2 and cp
-  logic signed [   C2_W-1:0] f4_c2;
-  logic signed [   C2_W-1:0] f4_cp;
-  logic signed [ MEAN_W-1:0] f4_mean;
-  logic        [POWER_W-1:0] f4_power;
-  logic signed [ PAIR_W-1:0] f4_lag;
-  logic signed [ PAIR_W-1:0] f4_pair;
-
-  always_ff @(posedge clk) begin
-    f4_c2    <= C2_W'(f3_square) <<< c2_shift;
-    f4_cp    <= C2_W'(f3_cross) <<< c2_shift;
-    f4_mean  <= f3_mean;
-    f4_power <= f3_power;
-    f4_lag   <= f3_lag;
-    f4_pair  <= f3_pair;
-  end
-
-  // F5 mean-removed sums
-  logic signed [FRONT_W-1:0] f5_pw;
-  logic signed [FRONT_W-1:0] f5_lg;
-  logic signed [FRONT_W-1:0] f5_pr;
-  logic signed [ MEAN_W-1:0] f5_mean;
-
-  always_ff @(posedge clk) begin
-    f5_pw   <= $signed(FRONT_W'(f4_power)) - FRONT_W'(f4_c2);
-    f5_lg   <= FRONT_W'(f4_lag) - FRONT_W'(f4_c2);
-    f5_pr   <= FRONT_W'(f4_pair) - FRONT_W'(f4_cp);
-    f5_mean <= f4_mean;
-  end
-
-  // ==========================================================================
-  // Pass 1 sums
-  // ==========================================================================
-
-  logic signed [ MEAN_SUM_W-1:0] sum_mean;
-  logic        [POWER_SUM_W-1:0] sum_power;
-  logic signed [  LAG_SUM_W-1:0] sum_lag;
-  logic signed [      SUM_W-1:0] sum_pw;
-  logic signed [      SUM_W-1:0] sum_lg;
-  logic signed [      SUM_W-1:0] sum_pr;
-  logic signed [    FRONT_W-1:0] pr_prev;
-
-  // raw sums at F1
-  always_ff @(posedge clk) begin
-    if (start) begin
-      sum_mean  <= '0;
-      sum_power <= '0;
-      sum_lag   <= '0;
-    end else if (pass1_f1) begin
-      sum_mean  <= sum_mean + MEAN_SUM_W'(f1_mean);
-      sum_power <= sum_power + POWER_SUM_W'(f1_power);
-      sum_lag   <= sum_lag + LAG_SUM_W'(f1_lag);
-    end
-  end
-
-  // X at F4, cp of lanes 0 to LANES-2
-  localparam int X_LOW_W = X_W / 2;
-  localparam int X_HIGH_W = X_W - X_LOW_W;
-
-  logic signed [     X_W-1:0] cross_minus;
-  logic signed [     X_W-1:0] cross_plus;
-  logic        [     X_W-1:0] cp_inverse;
-  logic        [   X_LOW_W:0] x_low_q;
-  logic        [X_HIGH_W-1:0] x_high_q;
-  logic signed [     X_W-1:0] x_sum;
-
-  assign cross_minus = X_W'($signed(snap.cross_minus));
-  assign cross_plus  = X_W'($signed(snap.cross_plus));
-  assign cp_inverse  = ~(X_W'(f4_cp) <<< 1);
-
-  // X is kept in two halves to shorten the carry chain. The carry out of the
-  // low half enters the high half one step later, and the last one at
-  // SUMS_STEP. Subtracting 2*cp is done as adding its inverse plus one.
-  always_ff @(posedge clk) begin
-    if (start) begin
-      x_low_q  <= {1'b0, cross_minus[X_LOW_W-1:0]} + {1'b0, cross_plus[X_LOW_W-1:0]};
-      x_high_q <= cross_minus[X_W-1:X_LOW_W] + cross_plus[X_W-1:X_LOW_W];
-    end else if (pass1_f4 && stage_tag[F4].lane != LB'(LANES - 1)) begin
-      x_low_q  <= {1'b0, x_low_q[X_LOW_W-1:0]} + {1'b0, cp_inverse[X_LOW_W-1:0]} + 1'b1;
-      x_high_q <= x_high_q + cp_inverse[X_W-1:X_LOW_W] + X_HIGH_W'(x_low_q[X_LOW_W]);
-    end else if (at_sums) begin
-      x_low_q[X_LOW_W] <= 1'b0;
-      x_high_q         <= x_high_q + X_HIGH_W'(x_low_q[X_LOW_W]);
-    end
-  end
-
-  assign x_sum = {x_high_q, x_low_q[X_LOW_W-1:0]};
-
-  // mean-removed sums at F5
-  always_ff @(posedge clk) begin
-    if (start) begin
-      sum_pw <= '0;
-      sum_lg <= '0;
-      sum_pr <= '0;
-    end else if (pass1_f5) begin
-      sum_pw <= sum_pw + SUM_W'(f5_pw);
-      sum_lg <= sum_lg + SUM_W'(f5_lg);
-      sum_pr <= sum_pr + SUM_W'(f5_pr);
-    end
-  end
-
-  // Pass 1 leaves pr of lane LANES-1 here, the predecessor of lane 0.
-  always_ff @(posedge clk) begin
-    if (stage_tag[F5].valid) begin
-      pr_prev <= f5_pr;
-    end
-  end
-
-  // neighbor powers for h
-  logic signed [FRONT_W-1:0] pw_back1;
-  logic signed [FRONT_W-1:0] pw_back2;
-  logic signed [FRONT_W-1:0] pw_first;
-  logic signed [FRONT_W-1:0] pw_ahead;
-
-  // Pass 2 reuses its own pw stream rather than a per-lane store. When lane m
-  // is at F6, pw[m+1] is at F5 and pw[m-1] is two entries back, so h trails
-  // the lane's other values by one step. Lane LANES-1 takes pw[0] from a copy.
-  always_ff @(posedge clk) begin
-    if (stage_tag[F5].valid) begin
-      pw_back1 <= f5_pw;
-      pw_back2 <= pw_back1;
-    end
-    if (stage_tag[F5].valid && stage_tag[F5].lane == '0) begin
-      pw_first <= f5_pw;
-    end
-  end
-
-  assign pw_ahead = (stage_tag[F6].lane == LB'(LANES - 1)) ? pw_first : f5_pw;
+  chg_error_front #(
+    .CFG    (CFG),
+    .bank_t (bank_t),
+    .value_t(front_value_t),
+    .sum_t  (sum_t),
+    .cross_t(cross_t),
+    .raw_t  (raw_t)
+  ) u_front (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .mean       (snap.mean),
+    .power      (snap.power),
+    .pair       (snap.pair),
+    .lag        (snap.lag),
+    .alt        (snap.alt),
+    .cross_minus(snap.cross_minus),
+    .cross_plus (snap.cross_plus),
+    .block_log2 (block_log2),
+    .active     (active),
+    .start      (start),
+    .issue_lane (issue_lane),
+    .pass1_f1   (pass1_f1),
+    .pass1_f2   (pass1_f2),
+    .pass1_f3   (pass1_f3),
+    .pass1_f4   (pass1_f4),
+    .f3_lane    (stage_tag[F3].lane),
+    .f5_valid   (stage_tag[F5].valid),
+    .f5_lane    (stage_tag[F5].lane),
+    .f6_lane    (stage_tag[F6].lane),
+    .sum_mean   (sum_mean),
+    .sum_power  (sum_power),
+    .sum_lag    (sum_lag),
+    .sum_pw     (sum_pw),
+    .sum_lg     (sum_lg),
+    .sum_pr     (sum_pr),
+    .x_sum      (x_sum),
+    .alt_found  (alt_found),
+    .alt_top    (alt_top),
+    .raw_max    (raw_max),
+    .raw_min    (raw_min),
+    .f5_pw      (f5_pw),
+    .f5_lg      (f5_lg),
+    .f5_pr      (f5_pr),
+    .f5_mean    (f5_mean),
+    .pr_prev    (pr_prev),
+    .pw_ahead   (pw_ahead),
+    .pw_back2   (pw_back2)
+  );
 
   // block figures
   logic signed [FRONT_W-1:0] p_value;
@@ -433,51 +311,6 @@ module chg_error #(
   assign a_pair  = FRONT_W'(sum_pr >>> LB);
   assign a_mean  = MEAN_W'(sum_mean >>> LB);
   assign p_raw   = POWER_W'(sum_power >> LB);
-
-  // ==========================================================================
-  // Coherent trackers (pass 1, F2)
-  // ==========================================================================
-
-  localparam int ALT_POS_W = $clog2(MEAN_W);
-
-  logic                        alt_nonzero;
-  logic        [ALT_POS_W-1:0] alt_position;
-  logic                        alt_found;
-  logic        [ALT_POS_W-1:0] alt_top;
-  logic signed [    RAW_W-1:0] raw_max;
-  logic signed [    RAW_W-1:0] raw_min;
-
-  chg_lead_one #(
-    .WIDTH(MEAN_W)
-  ) u_alt_lead (
-    .value   (f2_alt_magnitude),
-    .found   (alt_nonzero),
-    .position(alt_position)
-  );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      alt_found <= 1'b0;
-      alt_top   <= '0;
-    end else if (start) begin
-      alt_found <= 1'b0;
-      alt_top   <= '0;
-    end else if (pass1_f2 && alt_nonzero && (!alt_found || alt_position > alt_top)) begin
-      alt_found <= 1'b1;
-      alt_top   <= alt_position;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (pass1_f2) begin
-      if (stage_tag[F2].lane == '0 || f2_raw > raw_max) begin
-        raw_max <= f2_raw;
-      end
-      if (stage_tag[F2].lane == '0 || f2_raw < raw_min) begin
-        raw_min <= f2_raw;
-      end
-    end
-  end
 
   // ==========================================================================
   // Qualifier
@@ -520,26 +353,103 @@ module chg_error #(
     .position(spread_position)
   );
 
+  // spread of the raw means, in halves over two steps
+  localparam int RAW_LOW_W = RAW_W / 2;
+  localparam int RAW_HIGH_W = RAW_W - RAW_LOW_W;
+
+  logic [   RAW_LOW_W:0] spread_low_q;
+  logic [RAW_HIGH_W-1:0] spread_high_q;
+  logic [     RAW_W-1:0] spread_joined;
+
+  always_ff @(posedge clk) begin
+    if (at_spread) begin
+      spread_low_q  <= {1'b0, raw_max[RAW_LOW_W-1:0]} - {1'b0, raw_min[RAW_LOW_W-1:0]};
+      spread_high_q <= raw_max[RAW_W-1:RAW_LOW_W] - raw_min[RAW_W-1:RAW_LOW_W];
+    end
+  end
+
+  assign spread_joined = {
+    spread_high_q - RAW_HIGH_W'(spread_low_q[RAW_LOW_W]), spread_low_q[RAW_LOW_W-1:0]
+  };
+
   // degenerate totals
   logic signed [DEGEN_W-1:0] power_total;
   logic signed [DEGEN_W-1:0] lag_total;
   logic signed [DEGEN_W-1:0] pw_total;
   logic signed [DEGEN_W-1:0] lg_total;
+  logic signed [DEGEN_W-1:0] power_floor;
+  logic signed [DEGEN_W-1:0] pw_floor;
 
   assign power_total = $signed(DEGEN_W'(sum_power));
   assign lag_total   = DEGEN_W'(sum_lag);
   assign pw_total    = DEGEN_W'(sum_pw);
   assign lg_total    = DEGEN_W'(sum_lg);
+  assign power_floor = power_total >>> qual.degen_shift;
+  assign pw_floor    = pw_total >>> qual.degen_shift;
+
+  // T - abs(Q) - F is the smaller of T - Q - F and T + Q - F, so the test
+  // takes the signs of both and never forms abs(Q). Each margin is summed in
+  // halves over two steps, with the carry of the low half registered.
+  localparam int MARGINS = 4;
+  localparam int DEGEN_LOW_W = DEGEN_W / 2;
+  localparam int DEGEN_HIGH_W = DEGEN_W - DEGEN_LOW_W;
+
+  logic [     DEGEN_W-1:0] margin_total [MARGINS];
+  logic [     DEGEN_W-1:0] margin_lag   [MARGINS];
+  logic [     DEGEN_W-1:0] margin_floor [MARGINS];
+  logic [             1:0] margin_ones  [MARGINS];
+  logic [ DEGEN_LOW_W+1:0] margin_low_q [MARGINS];
+  logic [DEGEN_HIGH_W-1:0] margin_high_q[MARGINS];
+  logic [DEGEN_HIGH_W-1:0] margin_high  [MARGINS];
+  logic [     MARGINS-1:0] margin_sign;
+
+  // margins as T + (~Q or Q) + ~F + (2 or 1)
+  always_comb begin
+    margin_total[0] = power_total;
+    margin_lag[0]   = ~lag_total;
+    margin_floor[0] = ~power_floor;
+    margin_ones[0]  = 2'd2;
+    margin_total[1] = power_total;
+    margin_lag[1]   = lag_total;
+    margin_floor[1] = ~power_floor;
+    margin_ones[1]  = 2'd1;
+    margin_total[2] = pw_total;
+    margin_lag[2]   = ~lg_total;
+    margin_floor[2] = ~pw_floor;
+    margin_ones[2]  = 2'd2;
+    margin_total[3] = pw_total;
+    margin_lag[3]   = lg_total;
+    margin_floor[3] = ~pw_floor;
+    margin_ones[3]  = 2'd1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (at_sums) begin
+      for (int index = 0; index < MARGINS; index++) begin
+        margin_low_q[index] <= (DEGEN_LOW_W + 2)'(margin_total[index][DEGEN_LOW_W-1:0])
+            + (DEGEN_LOW_W + 2)'(margin_lag[index][DEGEN_LOW_W-1:0])
+            + (DEGEN_LOW_W + 2)'(margin_floor[index][DEGEN_LOW_W-1:0])
+            + (DEGEN_LOW_W + 2)'(margin_ones[index]);
+        margin_high_q[index] <= margin_total[index][DEGEN_W-1:DEGEN_LOW_W]
+            + margin_lag[index][DEGEN_W-1:DEGEN_LOW_W]
+            + margin_floor[index][DEGEN_W-1:DEGEN_LOW_W];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int index = 0; index < MARGINS; index++) begin
+      margin_high[index] = margin_high_q[index]
+          + DEGEN_HIGH_W'(margin_low_q[index][DEGEN_LOW_W+1:DEGEN_LOW_W]);
+      margin_sign[index] = margin_high[index][DEGEN_HIGH_W-1];
+    end
+  end
 
   // figures at the end of the lane sums
-  logic                              p_positive_q;
-  logic        [        P_POS_W-1:0] p_top_q;
-  logic                              raw_power_nonzero_q;
-  logic        [RAW_POWER_POS_W-1:0] raw_power_top_q;
-  logic signed [        DEGEN_W-1:0] lag_magnitude_q;
-  logic signed [        DEGEN_W-1:0] lg_magnitude_q;
-  logic signed [        DEGEN_W-1:0] power_floor_q;
-  logic signed [        DEGEN_W-1:0] pw_floor_q;
+  logic                       p_positive_q;
+  logic [        P_POS_W-1:0] p_top_q;
+  logic                       raw_power_nonzero_q;
+  logic [RAW_POWER_POS_W-1:0] raw_power_top_q;
 
   always_ff @(posedge clk) begin
     if (at_sums) begin
@@ -547,31 +457,23 @@ module chg_error #(
       p_top_q             <= p_position;
       raw_power_nonzero_q <= raw_power_found;
       raw_power_top_q     <= raw_power_position;
-      spread_q            <= RAW_W'(raw_max - raw_min);
-      lag_magnitude_q     <= lag_total[DEGEN_W-1] ? -lag_total : lag_total;
-      lg_magnitude_q      <= lg_total[DEGEN_W-1] ? -lg_total : lg_total;
-      power_floor_q       <= power_total >>> qual.degen_shift;
-      pw_floor_q          <= pw_total >>> qual.degen_shift;
+      spread_q            <= spread_joined;
     end
   end
 
   // low power and degenerate
   logic signed [     LEVEL_W-1:0] power_level;
-  logic signed [     DEGEN_W-1:0] raw_margin;
-  logic signed [     DEGEN_W-1:0] removed_margin;
   logic                           low_power_q;
   logic                           degenerate_q;
   logic                           spread_nonzero_q;
   logic        [SPREAD_POS_W-1:0] spread_top_q;
 
-  assign power_level    = LEVEL_W'(p_top_q) - LEVEL_W'(block_log2);
-  assign raw_margin     = power_total - lag_magnitude_q - power_floor_q;
-  assign removed_margin = pw_total - lg_magnitude_q - pw_floor_q;
+  assign power_level = LEVEL_W'(p_top_q) - LEVEL_W'(block_log2);
 
   always_ff @(posedge clk) begin
     if (at_level) begin
       low_power_q      <= !p_positive_q || power_level < LEVEL_W'(qual.low_power);
-      degenerate_q     <= raw_margin[DEGEN_W-1] || removed_margin[DEGEN_W-1];
+      degenerate_q     <= |margin_sign;
       spread_nonzero_q <= spread_found;
       spread_top_q     <= spread_position;
     end
@@ -847,9 +749,7 @@ module chg_error #(
   logic        [   D_LOW_W:0] square_low_q;
   logic        [D_HIGH_W-1:0] square_high_q;
   logic signed [     D_W-1:0] square_term_q;
-  logic        [     D_W-1:0] d_magnitude_q;
   logic                       d_negative_q;
-  logic        [     D_W-1:0] freeze_floor_q;
 
   // 2*(LANES-1)*x and (LANES-1)*x as shifts and a subtract
   assign p_shifted   = D_W'(p_product) <<< LB;
@@ -877,11 +777,55 @@ module chg_error #(
       };
     end
     if (at_floor) begin
-      d_magnitude_q  <= d_q[D_W-1] ? D_W'(-d_q) : D_W'(d_q);
-      d_negative_q   <= d_q[D_W-1];
-      freeze_floor_q <= D_W'(square_term_q >>> qual.bfreeze_shift);
+      d_negative_q <= d_q[D_W-1];
     end
   end
+
+  // abs(D) < F holds when D - F and -D - F are both negative, so abs(D) is
+  // never formed. Both are summed in D_W + 1 bits, in halves over FLOOR_STEP
+  // and VERDICT_STEP, with the carry of the low half registered.
+  localparam int FREEZE_W = D_W + 1;
+  localparam int FREEZE_LOW_W = FREEZE_W / 2;
+  localparam int FREEZE_HIGH_W = FREEZE_W - FREEZE_LOW_W;
+  localparam int BOUNDS = 2;
+
+  logic [          D_W-1:0] freeze_floor;
+  logic [     FREEZE_W-1:0] floor_inverse;
+  logic [     FREEZE_W-1:0] bound_d       [BOUNDS];
+  logic [              1:0] bound_ones    [BOUNDS];
+  logic [ FREEZE_LOW_W+1:0] bound_low_q   [BOUNDS];
+  logic [FREEZE_HIGH_W-1:0] bound_high_q  [BOUNDS];
+  logic [FREEZE_HIGH_W-1:0] bound_high    [BOUNDS];
+  logic                     b_freeze;
+
+  // bounds as D + ~F + 1 and ~D + ~F + 2
+  assign freeze_floor  = D_W'(square_term_q >>> qual.bfreeze_shift);
+  assign floor_inverse = ~FREEZE_W'(freeze_floor);
+  assign bound_d[0]    = FREEZE_W'(d_q);
+  assign bound_ones[0]  = 2'd1;
+  assign bound_d[1]    = ~FREEZE_W'(d_q);
+  assign bound_ones[1]  = 2'd2;
+
+  always_ff @(posedge clk) begin
+    if (at_floor) begin
+      for (int index = 0; index < BOUNDS; index++) begin
+        bound_low_q[index] <= (FREEZE_LOW_W + 2)'(bound_d[index][FREEZE_LOW_W-1:0])
+            + (FREEZE_LOW_W + 2)'(floor_inverse[FREEZE_LOW_W-1:0])
+            + (FREEZE_LOW_W + 2)'(bound_ones[index]);
+        bound_high_q[index] <= bound_d[index][FREEZE_W-1:FREEZE_LOW_W]
+            + floor_inverse[FREEZE_W-1:FREEZE_LOW_W];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int index = 0; index < BOUNDS; index++) begin
+      bound_high[index] = bound_high_q[index]
+          + FREEZE_HIGH_W'(bound_low_q[index][FREEZE_LOW_W+1:FREEZE_LOW_W]);
+    end
+  end
+
+  assign b_freeze = bound_high[0][FREEZE_HIGH_W-1] && bound_high[1][FREEZE_HIGH_W-1];
 
   // ==========================================================================
   // Verdict
@@ -897,7 +841,7 @@ module chg_error #(
       if (at_verdict) begin
         verdict_q.qualified  <= ~|reasons;
         verdict_q.reasons    <= reasons;
-        verdict_q.b_freeze   <= d_magnitude_q < freeze_floor_q;
+        verdict_q.b_freeze   <= b_freeze;
         verdict_q.d_negative <= d_negative_q;
       end
     end
@@ -1213,20 +1157,36 @@ module chg_error #(
   ))
   else $error("chg_error: split freeze floor term is wrong");
 
-  // X against a single-adder reference
-  logic signed [X_W-1:0] x_check;
+  a_spread :
+  assert property (@(posedge clk) disable iff (check_off) at_level |-> spread_q == RAW_W'(
+      raw_max - raw_min
+  ))
+  else $error("chg_error: split spread is wrong");
 
-  always_ff @(posedge clk) begin
-    if (start) begin
-      x_check <= cross_minus + cross_plus;
-    end else if (pass1_f4 && stage_tag[F4].lane != LB'(LANES - 1)) begin
-      x_check <= x_check - (X_W'(f4_cp) <<< 1);
-    end
-  end
+  // degenerate test and B freeze written as in the specification
+  logic signed [DEGEN_W-1:0] lag_magnitude;
+  logic signed [DEGEN_W-1:0] lg_magnitude;
+  logic signed [DEGEN_W-1:0] raw_margin;
+  logic signed [DEGEN_W-1:0] removed_margin;
+  logic        [    D_W-1:0] d_magnitude;
 
-  a_x_sum :
-  assert property (@(posedge clk) disable iff (check_off) at_figures |-> x_sum == x_check)
-  else $error("chg_error: split accumulation of X is wrong");
+  assign lag_magnitude  = lag_total[DEGEN_W-1] ? -lag_total : lag_total;
+  assign lg_magnitude   = lg_total[DEGEN_W-1] ? -lg_total : lg_total;
+  assign raw_margin     = power_total - lag_magnitude - power_floor;
+  assign removed_margin = pw_total - lg_magnitude - pw_floor;
+  assign d_magnitude    = d_q[D_W-1] ? D_W'(-d_q) : D_W'(d_q);
+
+  a_degenerate :
+  assert property (@(posedge clk) disable iff (check_off) at_level |=> degenerate_q == $past(
+      raw_margin[DEGEN_W-1] || removed_margin[DEGEN_W-1], 2
+  ))
+  else $error("chg_error: split degenerate test is wrong");
+
+  a_b_freeze :
+  assert property (@(posedge clk) disable iff (check_off) at_verdict |-> b_freeze == $past(
+      d_magnitude < freeze_floor
+  ))
+  else $error("chg_error: split B freeze test is wrong");
 `endif
 
 endmodule

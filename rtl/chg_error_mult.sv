@@ -40,20 +40,38 @@ module chg_error_mult #(
   // Datapath
   // ==========================================================================
 
-  // partial products on the low and high halves of b
-  logic signed [EW+LOW_W:0]    low_q;
-  logic signed [EW+HIGH_W-1:0] high_q;
+  // Partial products on the halves of both a and b keep the first stage to
+  // four small multipliers. The low halves are unsigned, the high halves
+  // signed.
+  logic        [     LOW_W-1:0] a_low;
+  logic signed [    HIGH_W-1:0] a_high;
+  logic        [     LOW_W-1:0] b_low;
+  logic signed [    HIGH_W-1:0] b_high;
+  logic        [   2*LOW_W-1:0] low_low_q;
+  logic signed [HIGH_W+LOW_W:0] high_low_q;
+  logic signed [HIGH_W+LOW_W:0] low_high_q;
+  logic signed [  2*HIGH_W-1:0] high_high_q;
+
+  assign a_low  = a[LOW_W-1:0];
+  assign a_high = a[EW-1:LOW_W];
+  assign b_low  = b[LOW_W-1:0];
+  assign b_high = b[EW-1:LOW_W];
 
   always_ff @(posedge clk) begin
-    low_q  <= a * $signed({1'b0, b[LOW_W-1:0]});
-    high_q <= a * $signed(b[EW-1:LOW_W]);
+    low_low_q   <= a_low * b_low;
+    high_low_q  <= a_high * $signed({1'b0, b_low});
+    low_high_q  <= $signed({1'b0, a_low}) * b_high;
+    high_high_q <= a_high * b_high;
   end
 
-  // sum
+  // sum, the outer products side by side and the cross products LOW_W up
+  logic signed [PRODUCT_W-1:0] outer;
   logic signed [PRODUCT_W-1:0] product_q;
 
+  assign outer = {high_high_q, low_low_q};
+
   always_ff @(posedge clk) begin
-    product_q <= (PRODUCT_W'(high_q) <<< LOW_W) + PRODUCT_W'(low_q);
+    product_q <= outer + (PRODUCT_W'(high_low_q) <<< LOW_W) + (PRODUCT_W'(low_high_q) <<< LOW_W);
   end
 
   assign product = product_q;

@@ -1,0 +1,538 @@
+// ============================================================================
+// chg_error_front.sv : lane pipeline and pass 1 sums of the error former
+// ============================================================================
+
+module chg_error_front #(
+  parameter chg_pkg::chg_cfg_t CFG     = chg_pkg::CFG_DEFAULT,
+  parameter type               bank_t  = logic,
+  parameter type               value_t = logic,
+  parameter type               sum_t   = logic,
+  parameter type               cross_t = logic,
+  parameter type               raw_t   = logic
+) (
+  input  logic                                                                      clk,
+  input  logic                                                                      rst_n,
+  // snapshot and bank
+  input  logic        [                   CFG.lanes-1:0][ chg_pkg::mean_w(CFG)-1:0] mean,
+  input  logic        [                   CFG.lanes-1:0][chg_pkg::power_w(CFG)-1:0] power,
+  input  logic        [                   CFG.lanes-1:0][ chg_pkg::pair_w(CFG)-1:0] pair,
+  input  logic        [                   CFG.lanes-1:0][ chg_pkg::pair_w(CFG)-1:0] lag,
+  input  logic        [                   CFG.lanes-1:0][ chg_pkg::mean_w(CFG)-1:0] alt,
+  input  logic        [       chg_pkg::cross_w(CFG)-1:0]                            cross_minus,
+  input  logic        [       chg_pkg::cross_w(CFG)-1:0]                            cross_plus,
+  input  logic        [            chg_pkg::SHIFT_W-1:0]                            block_log2,
+  input  bank_t                                                                     active,
+  // lane issue and stage tags
+  input  logic                                                                      start,
+  input  logic        [     chg_pkg::lane_bits(CFG)-1:0]                            issue_lane,
+  input  logic                                                                      pass1_f1,
+  input  logic                                                                      pass1_f2,
+  input  logic                                                                      pass1_f3,
+  input  logic                                                                      pass1_f4,
+  input  logic        [     chg_pkg::lane_bits(CFG)-1:0]                            f3_lane,
+  input  logic                                                                      f5_valid,
+  input  logic        [     chg_pkg::lane_bits(CFG)-1:0]                            f5_lane,
+  input  logic        [     chg_pkg::lane_bits(CFG)-1:0]                            f6_lane,
+  // pass 1 sums and trackers
+  output sum_t                                                                      sum_mean,
+  output sum_t                                                                      sum_power,
+  output sum_t                                                                      sum_lag,
+  output sum_t                                                                      sum_pw,
+  output sum_t                                                                      sum_lg,
+  output sum_t                                                                      sum_pr,
+  output cross_t                                                                    x_sum,
+  output logic                                                                      alt_found,
+  output logic        [$clog2(chg_pkg::mean_w(CFG))-1:0]                            alt_top,
+  output raw_t                                                                      raw_max,
+  output raw_t                                                                      raw_min,
+  // pass 2 lane values
+  output value_t                                                                    f5_pw,
+  output value_t                                                                    f5_lg,
+  output value_t                                                                    f5_pr,
+  output logic signed [        chg_pkg::mean_w(CFG)-1:0]                            f5_mean,
+  output value_t                                                                    pr_prev,
+  output value_t                                                                    pw_ahead,
+  output value_t                                                                    pw_back2
+);
+
+  localparam int LANES = CFG.lanes;
+  localparam int COEF_W = CFG.coef_w;
+  localparam int LB = chg_pkg::lane_bits(CFG);
+  localparam int MF = chg_pkg::MEAN_FRAC;
+  localparam int KF = chg_pkg::k_frac(CFG);
+  localparam int LOG2_W = chg_pkg::SHIFT_W;
+  localparam int LOG2_MAX = chg_pkg::BLOCK_LOG2_MAX;
+  localparam int MEAN_W = chg_pkg::mean_w(CFG);
+  localparam int POWER_W = chg_pkg::power_w(CFG);
+  localparam int PAIR_W = chg_pkg::pair_w(CFG);
+  localparam int MU_W = chg_pkg::mu_w(CFG);
+  localparam int SQUARE_W = 2 * MU_W;
+  localparam int C2_W = SQUARE_W + LOG2_MAX - 2 * MF;
+  localparam int FRONT_W = $bits(value_t);
+  localparam int K_TERM_W = COEF_W + LOG2_MAX;
+  localparam int RAW_W = $bits(raw_t);
+  localparam int LAG_SUM_W = PAIR_W + LB;
+  localparam int SUM_W = $bits(sum_t);
+  localparam int X_W = $bits(cross_t);
+
+  // ==========================================================================
+  // Lane pipeline
+  // ==========================================================================
+
+  logic [LOG2_W-1:0] mu_shift;
+  logic [LOG2_W-1:0] c2_shift;
+  logic [    LB-1:0] next_lane;
+
+  assign mu_shift  = block_log2 - LOG2_W'(MF);
+  assign c2_shift  = block_log2 - LOG2_W'(2 * MF);
+  assign next_lane = issue_lane + 1'b1;
+
+  // F1 lane read and mean, shifted here to leave two stages for the
+  // mean-removed differences
+  logic signed [ MEAN_W-1:0] f1_mean;
+  logic        [POWER_W-1:0] f1_power;
+  logic signed [ PAIR_W-1:0] f1_lag;
+  logic signed [   MU_W-1:0] f1_mu;
+  logic signed [   MU_W-1:0] f1_mu_next;
+  logic signed [ PAIR_W-1:0] f1_pair;
+  logic signed [ MEAN_W-1:0] f1_alt;
+  logic signed [ COEF_W-1:0] f1_k;
+
+  always_ff @(posedge clk) begin
+    f1_mean    <= mean[issue_lane];
+    f1_mu      <= MU_W'($signed(mean[issue_lane]) >>> mu_shift);
+    f1_mu_next <= MU_W'($signed(mean[next_lane]) >>> mu_shift);
+    f1_power   <= power[issue_lane];
+    f1_lag     <= lag[issue_lane];
+    f1_pair    <= pair[issue_lane];
+    f1_alt     <= alt[issue_lane];
+    f1_k       <= active[issue_lane].k;
+  end
+
+  // F2 products, alt magnitude and raw mean halves
+  localparam int RAW_LOW_W = RAW_W / 2;
+  localparam int RAW_HIGH_W = RAW_W - RAW_LOW_W;
+
+  raw_t                       raw_mean;
+  raw_t                       raw_k;
+  logic signed [K_TERM_W-1:0] k_term;
+
+  assign k_term   = (K_TERM_W'(f1_k) <<< block_log2) >>> KF;
+  assign raw_mean = RAW_W'(f1_mean);
+  assign raw_k    = RAW_W'(k_term);
+
+  logic        [    MEAN_W-1:0] f2_alt_magnitude;
+  logic signed [  SQUARE_W-1:0] f2_square;
+  logic signed [  SQUARE_W-1:0] f2_cross;
+  logic        [   RAW_LOW_W:0] f2_raw_low;
+  logic        [RAW_HIGH_W-1:0] f2_raw_high;
+  logic signed [    MEAN_W-1:0] f2_mean;
+  logic        [   POWER_W-1:0] f2_power;
+  logic signed [    PAIR_W-1:0] f2_lag;
+  logic signed [    PAIR_W-1:0] f2_pair;
+
+  always_ff @(posedge clk) begin
+    f2_square        <= f1_mu * f1_mu;
+    f2_cross         <= f1_mu * f1_mu_next;
+    f2_alt_magnitude <= f1_alt[MEAN_W-1] ? MEAN_W'(-f1_alt) : MEAN_W'(f1_alt);
+    f2_raw_low       <= {1'b0, raw_mean[RAW_LOW_W-1:0]} + {1'b0, raw_k[RAW_LOW_W-1:0]};
+    f2_raw_high      <= raw_mean[RAW_W-1:RAW_LOW_W] + raw_k[RAW_W-1:RAW_LOW_W];
+    f2_mean          <= f1_mean;
+    f2_power         <= f1_power;
+    f2_lag           <= f1_lag;
+    f2_pair          <= f1_pair;
+  end
+
+  // F3 c2, cp, difference halves and raw mean
+  localparam int REMOVED = 3;
+  localparam int PW = 0;
+  localparam int LG = 1;
+  localparam int PR = 2;
+  localparam int LOW_W = FRONT_W / 2;
+  localparam int HIGH_W = FRONT_W - LOW_W;
+
+  logic signed [C2_W-1:0] c2;
+  logic signed [C2_W-1:0] cp;
+  value_t                 minuend   [REMOVED];
+  value_t                 subtrahend[REMOVED];
+
+  assign c2             = C2_W'(f2_square) <<< c2_shift;
+  assign cp             = C2_W'(f2_cross) <<< c2_shift;
+  assign minuend[PW]    = $signed(FRONT_W'(f2_power));
+  assign subtrahend[PW] = FRONT_W'(c2);
+  assign minuend[LG]    = FRONT_W'(f2_lag);
+  assign subtrahend[LG] = FRONT_W'(c2);
+  assign minuend[PR]    = FRONT_W'(f2_pair);
+  assign subtrahend[PR] = FRONT_W'(cp);
+
+  logic        [   LOW_W:0] f3_low  [REMOVED];
+  logic        [HIGH_W-1:0] f3_high [REMOVED];
+  value_t                   f3_cp;
+  raw_t                     f3_raw;
+  logic signed [MEAN_W-1:0] f3_mean;
+
+  // The differences are formed in halves, with the borrow of the low half
+  // joined at F4, to keep the shift and the carry chain within one clock.
+  always_ff @(posedge clk) begin
+    for (int index = 0; index < REMOVED; index++) begin
+      f3_low[index]  <= {1'b0, minuend[index][LOW_W-1:0]} - {1'b0, subtrahend[index][LOW_W-1:0]};
+      f3_high[index] <= minuend[index][FRONT_W-1:LOW_W] - subtrahend[index][FRONT_W-1:LOW_W];
+    end
+    f3_cp   <= FRONT_W'(cp);
+    f3_raw  <= {f2_raw_high + RAW_HIGH_W'(f2_raw_low[RAW_LOW_W]), f2_raw_low[RAW_LOW_W-1:0]};
+    f3_mean <= f2_mean;
+  end
+
+  // F4 mean-removed sums
+  value_t                   f4_removed[REMOVED];
+  logic signed [MEAN_W-1:0] f4_mean;
+
+  always_ff @(posedge clk) begin
+    for (int index = 0; index < REMOVED; index++) begin
+      f4_removed[index] <= {
+        f3_high[index] - HIGH_W'(f3_low[index][LOW_W]), f3_low[index][LOW_W-1:0]
+      };
+    end
+    f4_mean <= f3_mean;
+  end
+
+  // F5 copies for pass 2
+  always_ff @(posedge clk) begin
+    f5_pw   <= f4_removed[PW];
+    f5_lg   <= f4_removed[LG];
+    f5_pr   <= f4_removed[PR];
+    f5_mean <= f4_mean;
+  end
+
+  // ==========================================================================
+  // Neighbors
+  // ==========================================================================
+
+  // Pass 1 leaves pr of lane LANES-1 here, the predecessor of lane 0.
+  always_ff @(posedge clk) begin
+    if (f5_valid) begin
+      pr_prev <= f5_pr;
+    end
+  end
+
+  // neighbor powers for h
+  value_t pw_back1;
+  value_t pw_first;
+
+  // Pass 2 reuses its own pw stream rather than a per-lane store. When lane m
+  // is at F6, pw[m+1] is at F5 and pw[m-1] is two entries back, so h trails
+  // the lane's other values by one step. Lane LANES-1 takes pw[0] from a copy.
+  always_ff @(posedge clk) begin
+    if (f5_valid) begin
+      pw_back1 <= f5_pw;
+      pw_back2 <= pw_back1;
+    end
+    if (f5_valid && f5_lane == '0) begin
+      pw_first <= f5_pw;
+    end
+  end
+
+  assign pw_ahead = (f6_lane == LB'(LANES - 1)) ? pw_first : f5_pw;
+
+  // ==========================================================================
+  // Pass 1 sums
+  // ==========================================================================
+
+  // Each lane sum is kept in two halves, with the carry of the low half
+  // registered and taken into the high half on the next step, to keep the
+  // carry chains within one clock. A sum is whole one step after its last
+  // lane. The field sums share the lag sum width, which holds all three,
+  // and leave as exact values in sum_t like the mean-removed sums.
+  localparam int FIELD_SUMS = 3;
+  localparam int SUM_MEAN = 0;
+  localparam int SUM_POWER = 1;
+  localparam int SUM_LAG = 2;
+  localparam int FIELD_LOW_W = LAG_SUM_W / 2;
+  localparam int FIELD_HIGH_W = LAG_SUM_W - FIELD_LOW_W;
+  localparam int SUM_LOW_W = SUM_W / 2;
+  localparam int SUM_HIGH_W = SUM_W - SUM_LOW_W;
+
+  logic signed [   LAG_SUM_W-1:0] field_term    [FIELD_SUMS];
+  logic        [   FIELD_LOW_W:0] field_low_q   [FIELD_SUMS];
+  logic        [FIELD_HIGH_W-1:0] field_high_q  [FIELD_SUMS];
+  logic signed [   LAG_SUM_W-1:0] field_sum     [FIELD_SUMS];
+  sum_t                           removed_term  [   REMOVED];
+  logic        [     SUM_LOW_W:0] removed_low_q [   REMOVED];
+  logic        [  SUM_HIGH_W-1:0] removed_high_q[   REMOVED];
+  sum_t                           removed_sum   [   REMOVED];
+
+  assign field_term[SUM_MEAN]  = LAG_SUM_W'(f1_mean);
+  assign field_term[SUM_POWER] = $signed(LAG_SUM_W'(f1_power));
+  assign field_term[SUM_LAG]   = LAG_SUM_W'(f1_lag);
+
+  always_comb begin
+    for (int index = 0; index < REMOVED; index++) begin
+      removed_term[index] = SUM_W'(f4_removed[index]);
+    end
+  end
+
+  // field sums at F1
+  always_ff @(posedge clk) begin
+    for (int index = 0; index < FIELD_SUMS; index++) begin
+      if (start) begin
+        field_low_q[index]  <= '0;
+        field_high_q[index] <= '0;
+      end else if (pass1_f1) begin
+        field_low_q[index] <= {1'b0, field_low_q[index][FIELD_LOW_W-1:0]}
+            + {1'b0, field_term[index][FIELD_LOW_W-1:0]};
+        field_high_q[index] <= field_high_q[index] + field_term[index][LAG_SUM_W-1:FIELD_LOW_W]
+            + FIELD_HIGH_W'(field_low_q[index][FIELD_LOW_W]);
+      end else begin
+        field_low_q[index][FIELD_LOW_W] <= 1'b0;
+        field_high_q[index] <= field_high_q[index] + FIELD_HIGH_W'(field_low_q[index][FIELD_LOW_W]);
+      end
+    end
+  end
+
+  // mean-removed sums at F4
+  always_ff @(posedge clk) begin
+    for (int index = 0; index < REMOVED; index++) begin
+      if (start) begin
+        removed_low_q[index]  <= '0;
+        removed_high_q[index] <= '0;
+      end else if (pass1_f4) begin
+        removed_low_q[index] <= {1'b0, removed_low_q[index][SUM_LOW_W-1:0]}
+            + {1'b0, removed_term[index][SUM_LOW_W-1:0]};
+        removed_high_q[index] <= removed_high_q[index] + removed_term[index][SUM_W-1:SUM_LOW_W]
+            + SUM_HIGH_W'(removed_low_q[index][SUM_LOW_W]);
+      end else begin
+        removed_low_q[index][SUM_LOW_W] <= 1'b0;
+        removed_high_q[index] <= removed_high_q[index] + SUM_HIGH_W'(removed_low_q[index][SUM_LOW_W]);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int index = 0; index < FIELD_SUMS; index++) begin
+      field_sum[index] = {field_high_q[index], field_low_q[index][FIELD_LOW_W-1:0]};
+    end
+    for (int index = 0; index < REMOVED; index++) begin
+      removed_sum[index] = {removed_high_q[index], removed_low_q[index][SUM_LOW_W-1:0]};
+    end
+  end
+
+  assign sum_mean  = SUM_W'(field_sum[SUM_MEAN]);
+  assign sum_power = SUM_W'(field_sum[SUM_POWER]);
+  assign sum_lag   = SUM_W'(field_sum[SUM_LAG]);
+  assign sum_pw    = removed_sum[PW];
+  assign sum_lg    = removed_sum[LG];
+  assign sum_pr    = removed_sum[PR];
+
+  // X at F3, cp of lanes 0 to LANES-2
+  localparam int X_LOW_W = X_W / 2;
+  localparam int X_HIGH_W = X_W - X_LOW_W;
+
+  logic                  x_add;
+  cross_t                cross_minus_wide;
+  cross_t                cross_plus_wide;
+  logic   [     X_W-1:0] cp_inverse;
+  logic   [   X_LOW_W:0] x_low_q;
+  logic   [X_HIGH_W-1:0] x_high_q;
+
+  assign x_add            = pass1_f3 && f3_lane != LB'(LANES - 1);
+  assign cross_minus_wide = X_W'($signed(cross_minus));
+  assign cross_plus_wide  = X_W'($signed(cross_plus));
+  assign cp_inverse       = ~(X_W'(f3_cp) <<< 1);
+
+  // X is kept in halves like the lane sums. Subtracting 2*cp is done as
+  // adding its inverse plus one.
+  always_ff @(posedge clk) begin
+    if (start) begin
+      x_low_q  <= {1'b0, cross_minus_wide[X_LOW_W-1:0]} + {1'b0, cross_plus_wide[X_LOW_W-1:0]};
+      x_high_q <= cross_minus_wide[X_W-1:X_LOW_W] + cross_plus_wide[X_W-1:X_LOW_W];
+    end else if (x_add) begin
+      x_low_q  <= {1'b0, x_low_q[X_LOW_W-1:0]} + {1'b0, cp_inverse[X_LOW_W-1:0]} + 1'b1;
+      x_high_q <= x_high_q + cp_inverse[X_W-1:X_LOW_W] + X_HIGH_W'(x_low_q[X_LOW_W]);
+    end else begin
+      x_low_q[X_LOW_W] <= 1'b0;
+      x_high_q         <= x_high_q + X_HIGH_W'(x_low_q[X_LOW_W]);
+    end
+  end
+
+  assign x_sum = {x_high_q, x_low_q[X_LOW_W-1:0]};
+
+  // ==========================================================================
+  // Coherent trackers (pass 1, F2 and F3)
+  // ==========================================================================
+
+  localparam int ALT_POS_W = $clog2(MEAN_W);
+
+  logic                 alt_nonzero;
+  logic [ALT_POS_W-1:0] alt_position;
+
+  chg_lead_one #(
+    .WIDTH(MEAN_W)
+  ) u_alt_lead (
+    .value   (f2_alt_magnitude),
+    .found   (alt_nonzero),
+    .position(alt_position)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alt_found <= 1'b0;
+      alt_top   <= '0;
+    end else if (start) begin
+      alt_found <= 1'b0;
+      alt_top   <= '0;
+    end else if (pass1_f2 && alt_nonzero && (!alt_found || alt_position > alt_top)) begin
+      alt_found <= 1'b1;
+      alt_top   <= alt_position;
+    end
+  end
+
+  // The raw means are compared by halves, to keep the carry chains short.
+  function automatic logic raw_above(raw_t left, raw_t right);
+    return $signed(left[RAW_W-1:RAW_LOW_W]) > $signed(right[RAW_W-1:RAW_LOW_W]) ||
+        (left[RAW_W-1:RAW_LOW_W] == right[RAW_W-1:RAW_LOW_W] &&
+         left[RAW_LOW_W-1:0] > right[RAW_LOW_W-1:0]);
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (pass1_f3) begin
+      if (f3_lane == '0 || raw_above(f3_raw, raw_max)) begin
+        raw_max <= f3_raw;
+      end
+      if (f3_lane == '0 || raw_above(raw_min, f3_raw)) begin
+        raw_min <= f3_raw;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  // The Verilator lint takes a reset named in disable iff as a synchronous use
+  // of it, so the checks are disabled through a copy.
+  logic check_off;
+
+  assign check_off = !rst_n;
+
+  if (FRONT_W <= C2_W || RAW_W <= K_TERM_W || SUM_W < FRONT_W + LB || SUM_W < LAG_SUM_W)
+  begin : g_width_check
+    $error("chg_error_front: a value type is too narrow for exact sums");
+  end
+
+  // lane values against the snapshot they were read from, while it holds
+  logic signed [    MU_W-1:0] check_mu;
+  logic signed [    MU_W-1:0] check_mu_next;
+  logic signed [    C2_W-1:0] check_c2;
+  logic signed [    C2_W-1:0] check_cp;
+  value_t                     check_pw;
+  value_t                     check_lg;
+  value_t                     check_pr;
+  logic signed [K_TERM_W-1:0] check_k_term;
+  raw_t                       check_raw;
+
+  assign check_mu      = MU_W'($signed(mean[issue_lane]) >>> mu_shift);
+  assign check_mu_next = MU_W'($signed(mean[next_lane]) >>> mu_shift);
+  assign check_c2      = C2_W'(SQUARE_W'(check_mu * check_mu)) <<< c2_shift;
+  assign check_cp      = C2_W'(SQUARE_W'(check_mu * check_mu_next)) <<< c2_shift;
+  assign check_pw      = $signed(FRONT_W'(power[issue_lane])) - FRONT_W'(check_c2);
+  assign check_lg      = FRONT_W'($signed(lag[issue_lane])) - FRONT_W'(check_c2);
+  assign check_pr      = FRONT_W'($signed(pair[issue_lane])) - FRONT_W'(check_cp);
+  assign check_k_term  = (K_TERM_W'(active[issue_lane].k) <<< block_log2) >>> KF;
+  assign check_raw     = RAW_W'($signed(mean[issue_lane])) + RAW_W'(check_k_term);
+
+  a_raw :
+  assert property (@(posedge clk) disable iff (check_off) $stable(
+      {mean, block_log2, active}
+  ) [* 3] |-> f3_raw == $past(
+      check_raw, 3
+  ))
+  else $error("chg_error_front: raw mean differs from the snapshot");
+
+  a_mean_removed :
+  assert property (@(posedge clk) disable iff (check_off) $stable(
+      {mean, power, pair, lag, block_log2}
+  ) [* 5] ##0 f5_valid |-> f5_pw == $past(
+      check_pw, 5
+  ) && f5_lg == $past(
+      check_lg, 5
+  ) && f5_pr == $past(
+      check_pr, 5
+  ))
+  else $error("chg_error_front: mean-removed sums differ from the snapshot");
+
+  // lane sums and X, carries included, against single-adder references
+  logic                        started;
+  logic signed [LAG_SUM_W-1:0] mean_check;
+  logic signed [LAG_SUM_W-1:0] power_check;
+  logic signed [LAG_SUM_W-1:0] lag_check;
+  sum_t                        removed_check [   REMOVED];
+  cross_t                      x_check;
+  logic signed [LAG_SUM_W-1:0] field_held    [FIELD_SUMS];
+  sum_t                        removed_held  [   REMOVED];
+  cross_t                      x_held;
+  logic                        carry_held;
+  logic                        removed_match;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      started <= 1'b0;
+    end else if (start) begin
+      started <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      mean_check  <= '0;
+      power_check <= '0;
+      lag_check   <= '0;
+      for (int index = 0; index < REMOVED; index++) begin
+        removed_check[index] <= '0;
+      end
+      x_check <= cross_minus_wide + cross_plus_wide;
+    end else begin
+      if (pass1_f1) begin
+        mean_check  <= mean_check + LAG_SUM_W'(f1_mean);
+        power_check <= power_check + $signed(LAG_SUM_W'(f1_power));
+        lag_check   <= lag_check + LAG_SUM_W'(f1_lag);
+      end
+      if (pass1_f4) begin
+        for (int index = 0; index < REMOVED; index++) begin
+          removed_check[index] <= removed_check[index] + SUM_W'(f4_removed[index]);
+        end
+      end
+      if (x_add) begin
+        x_check <= x_check - (X_W'(f3_cp) <<< 1);
+      end
+    end
+  end
+
+  always_comb begin
+    carry_held    = x_low_q[X_LOW_W];
+    removed_match = 1'b1;
+    for (int index = 0; index < FIELD_SUMS; index++) begin
+      field_held[index] = field_sum[index] + (LAG_SUM_W'(field_low_q[index][FIELD_LOW_W]) << FIELD_LOW_W);
+      carry_held |= field_low_q[index][FIELD_LOW_W];
+    end
+    for (int index = 0; index < REMOVED; index++) begin
+      removed_held[index] = removed_sum[index] + (SUM_W'(removed_low_q[index][SUM_LOW_W]) << SUM_LOW_W);
+      carry_held |= removed_low_q[index][SUM_LOW_W];
+      removed_match &= removed_held[index] == removed_check[index];
+    end
+    x_held = x_sum + (X_W'(x_low_q[X_LOW_W]) << X_LOW_W);
+  end
+
+  a_lane_sums :
+  assert property (@(posedge clk) disable iff (check_off) started |-> field_held[SUM_MEAN] == mean_check
+      && field_held[SUM_POWER] == power_check && field_held[SUM_LAG] == lag_check
+      && removed_match && x_held == x_check)
+  else $error("chg_error_front: split accumulation of a lane sum is wrong");
+
+  a_sums_whole :
+  assert property (@(posedge clk) disable iff (check_off) !start && !pass1_f1 && !pass1_f4
+      && !x_add |=> !carry_held)
+  else $error("chg_error_front: a lane sum carry was not taken in");
+`endif
+
+endmodule
