@@ -44,7 +44,7 @@ OPERATORS = [
 ]
 
 CONTROL_HINTS = re.compile(r"\bif\b|\bcase\b|==|!=|&&|\|\||\bstate\b|<= 1'b|valid|pending|busy|start|enable")
-SKIP = re.compile(r"^\s*(//|`|for \(genvar|assert|assume|cover|a_\w+\s*:|else \$error|\$error|localparam|parameter|typedef|"
+SKIP = re.compile(r"^\s*(//|`|for \(|assert|assume|cover|a_\w+\s*:|else \$error|\$error|localparam|parameter|typedef|"
                   r"input|output|logic|module|endmodule|import|default)")
 
 FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test", "waiver"]
@@ -52,7 +52,8 @@ FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test"
 
 def unit_of(path):
     name = os.path.basename(path)[len("chg_"):-len(".sv")]
-    return {"lane_fir": "correct", "regs_counters": "regs", "error_norm": "error"}.get(name, name)
+    return {"lane_fir": "correct", "regs_events": "regs", "error_norm": "error", "error_mult": "error",
+            "error_front": "error", "error_qual": "error"}.get(name, name)
 
 
 def first_match(pattern, code):
@@ -60,7 +61,7 @@ def first_match(pattern, code):
     for match in re.finditer(pattern, code):
         rest = code[match.end():]
         close = rest.find(")")
-        if close >= 0 and rest[close + 1:close + 2] == "'" and "(" not in rest[:close]:
+        if close >= 0 and rest[close + 1:].lstrip()[:1] in ("'", "{") and "(" not in rest[:close]:
             continue
         return match
     return None
@@ -71,9 +72,16 @@ def candidates(path):
         lines = handle.read().split("\n")
     found = []
     in_reset = False
+    in_formal = False
     for index, line in enumerate(lines):
         if "`ifndef SYNTHESIS" in line:
             break
+        # proof-only checks are not simulated
+        if "`ifdef FORMAL" in line:
+            in_formal = True
+        if in_formal:
+            in_formal = "`endif" not in line
+            continue
         code = line.split("//", 1)[0]
         if re.search(r"if \(!rst_n\)", code):
             in_reset = True
