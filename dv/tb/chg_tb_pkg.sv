@@ -273,6 +273,320 @@ package chg_tb_pkg;
     endfunction
   endclass
 
+  // --------------------------------------------------------------------------
+  // Synthesized signal with lane mismatch
+  // --------------------------------------------------------------------------
+
+  localparam real TWO_PI = 6.283185307179586;
+
+  // uniform in (0, 1]
+  function automatic real uniform();
+    return (real'($urandom) + 1.0) / 4294967296.0;
+  endfunction
+
+  function automatic real gauss();
+    return $sqrt(-2.0 * $ln(uniform())) * $cos(TWO_PI * uniform());
+  endfunction
+
+  // Tones, DC and noise as every lane sees them, each lane with its own
+  // gain, offset (LSB) and sampling delay (full-rate periods), rounded and
+  // limited to the sample width. Frequencies are in cycles per full-rate
+  // sample. Delays act on the tones only, so band-limited noise is made of
+  // tones.
+  class adc_synth extends adc_source;
+    real    freq  [$];
+    real    amp   [$];
+    real    phase [$];
+    real    dc;
+    real    noise_rms;
+    real    uniform_amp;
+    real    gain   [MAX_LANES];
+    real    offset [MAX_LANES];
+    real    skew   [MAX_LANES];
+    bit     ovr_on_clip;
+
+    // lane samples of the last word with unit gain and no offset, delay or
+    // noise, and their time derivative
+    real    ideal [MAX_LANES];
+    real    slope [MAX_LANES];
+    bit     fresh;
+    longint served;
+    longint clipped;
+
+    // each tone turned by each lane's delay
+    real    turn_cos [];
+    real    turn_sin [];
+    bit     stale;
+
+    function new(int lanes, int width);
+      super.new(lanes, width);
+      clear();
+    endfunction
+
+    function void clear();
+      freq.delete();
+      amp.delete();
+      phase.delete();
+      dc          = 0.0;
+      noise_rms   = 0.0;
+      uniform_amp = 0.0;
+      ovr_on_clip = 1'b0;
+      for (int m = 0; m < MAX_LANES; m++) set_lane(m, 1.0, 0.0, 0.0);
+      stale = 1'b1;
+    endfunction
+
+    function void set_lane(int lane, real lane_gain, real lane_offset, real lane_skew);
+      gain[lane]   = lane_gain;
+      offset[lane] = lane_offset;
+      skew[lane]   = lane_skew;
+      stale        = 1'b1;
+    endfunction
+
+    function void add_tone(real frequency, real amplitude, real start_phase);
+      freq.push_back(frequency);
+      amp.push_back(amplitude);
+      phase.push_back(start_phase);
+      stale = 1'b1;
+    endfunction
+
+    // distance of a tone's alias at the lane rate from DC and half the lane rate
+    function real lane_alias(real frequency);
+      real cycles;
+      cycles = frequency * lanes;
+      cycles = cycles - $floor(cycles);
+      return (cycles > 0.5) ? 1.0 - cycles : cycles;
+    endfunction
+
+    // Equal tones of total power rms^2 at random frequencies in [low, high].
+    // Their lane-rate aliases are kept spacing apart from each other and from
+    // DC and half the lane rate, so that no tone looks coherent in a block
+    // and no two tones beat slowly in the lane statistics. With a window
+    // length given, each alias is put on a whole number of cycles per window,
+    // so the window sums of every block are the same whatever the phase.
+    function void add_band(int count, real low, real high, real rms, real spacing,
+                           int window = 0);
+      real frequency;
+      real cycles;
+      real alias_at;
+      bit  fits;
+      int  placed;
+      int  first;
+      first  = freq.size();
+      placed = 0;
+      for (int attempt = 0; attempt < 10000 && placed < count; attempt++) begin
+        frequency = low + (high - low) * uniform();
+        if (window > 0) begin
+          cycles    = frequency * lanes;
+          cycles    = $floor(cycles) + $floor((cycles - $floor(cycles)) * window + 0.5) / window;
+          frequency = cycles / lanes;
+        end
+        alias_at  = lane_alias(frequency);
+        fits      = alias_at >= spacing && alias_at <= 0.5 - spacing;
+        for (int i = first; i < freq.size(); i++) begin
+          if (alias_at - lane_alias(freq[i]) < spacing &&
+              lane_alias(freq[i]) - alias_at < spacing) fits = 1'b0;
+        end
+        if (fits) begin
+          add_tone(frequency, rms * $sqrt(2.0 / count), TWO_PI * uniform());
+          placed++;
+        end
+      end
+      if (placed < count) source_error($sformatf("adc_synth: placed %0d of %0d tones", placed,
+                                                 count));
+    endfunction
+
+    function void retune();
+      int index;
+      turn_cos = new[freq.size() * MAX_LANES];
+      turn_sin = new[freq.size() * MAX_LANES];
+      foreach (freq[i]) begin
+        for (int m = 0; m < MAX_LANES; m++) begin
+          index           = i * MAX_LANES + m;
+          turn_cos[index] = $cos(TWO_PI * freq[i] * skew[m]);
+          turn_sin[index] = $sin(TWO_PI * freq[i] * skew[m]);
+        end
+      end
+      stale = 1'b0;
+    endfunction
+
+    virtual function adc_word_t next();
+      adc_word_t word;
+      real       time_at;
+      real       angle;
+      real       s;
+      real       c;
+      real       value;
+      longint    code;
+      int        index;
+      if (stale) retune();
+      word       = idle_word();
+      word.valid = 1'b1;
+      word.ovr   = '0;
+      for (int m = 0; m < lanes; m++) begin
+        time_at  = real'(served * lanes + m);
+        ideal[m] = dc;
+        slope[m] = 0.0;
+        value    = dc;
+        foreach (freq[i]) begin
+          angle     = TWO_PI * freq[i] * time_at + phase[i];
+          s         = $sin(angle);
+          c         = $cos(angle);
+          index     = i * MAX_LANES + m;
+          ideal[m] += amp[i] * s;
+          slope[m] += amp[i] * TWO_PI * freq[i] * c;
+          value    += amp[i] * (s * turn_cos[index] + c * turn_sin[index]);
+        end
+        if (noise_rms != 0.0) value += noise_rms * gauss();
+        if (uniform_amp != 0.0) value += uniform_amp * (2.0 * uniform() - 1.0);
+        value = gain[m] * value + offset[m];
+
+        code = longint'($floor(value + 0.5));
+        if (code > highest() || code < lowest()) begin
+          code = (code > highest()) ? highest() : lowest();
+          clipped++;
+          if (ovr_on_clip) word.ovr[m] = 1'b1;
+        end
+        word.sample[m] = MAX_SLOT'(code);
+      end
+      served++;
+      fresh = 1'b1;
+      return word;
+    endfunction
+  endclass
+
+  // --------------------------------------------------------------------------
+  // Lane fit against the ideal samples
+  // --------------------------------------------------------------------------
+
+  // Each output lane is fitted to y = a*x + b*x' + c over the ideal samples x
+  // and their derivative x'. The spread of a, b and c across the lanes is the
+  // interleaving error: gain, delay and offset mismatch left in the output.
+  class lane_fit;
+    int     lanes;
+    longint count [MAX_LANES];
+    real    sum_x  [MAX_LANES];
+    real    sum_d  [MAX_LANES];
+    real    sum_y  [MAX_LANES];
+    real    sum_xx [MAX_LANES];
+    real    sum_xd [MAX_LANES];
+    real    sum_dd [MAX_LANES];
+    real    sum_yx [MAX_LANES];
+    real    sum_yd [MAX_LANES];
+    real    a [MAX_LANES];
+    real    b [MAX_LANES];
+    real    c [MAX_LANES];
+    real    power_x;
+    real    power_d;
+    real    cross_xd;
+
+    function new(int lanes);
+      this.lanes = lanes;
+      clear();
+    endfunction
+
+    function void clear();
+      for (int m = 0; m < MAX_LANES; m++) begin
+        count[m]  = 0;
+        sum_x[m]  = 0.0;
+        sum_d[m]  = 0.0;
+        sum_y[m]  = 0.0;
+        sum_xx[m] = 0.0;
+        sum_xd[m] = 0.0;
+        sum_dd[m] = 0.0;
+        sum_yx[m] = 0.0;
+        sum_yd[m] = 0.0;
+      end
+    endfunction
+
+    function void add(int lane, real y, real x, real d);
+      count[lane]++;
+      sum_x[lane]  += x;
+      sum_d[lane]  += d;
+      sum_y[lane]  += y;
+      sum_xx[lane] += x * x;
+      sum_xd[lane] += x * d;
+      sum_dd[lane] += d * d;
+      sum_yx[lane] += y * x;
+      sum_yd[lane] += y * d;
+    endfunction
+
+    function longint samples();
+      longint total;
+      total = 0;
+      for (int m = 0; m < lanes; m++) total += count[m];
+      return total;
+    endfunction
+
+    // least squares on the centered sums, by Cramer's rule
+    function void fit_lanes();
+      real n;
+      real xx;
+      real xd;
+      real dd;
+      real yx;
+      real yd;
+      real det;
+      power_x  = 0.0;
+      power_d  = 0.0;
+      cross_xd = 0.0;
+      for (int m = 0; m < lanes; m++) begin
+        n   = (count[m] > 0) ? real'(count[m]) : 1.0;
+        xx  = sum_xx[m] - sum_x[m] * sum_x[m] / n;
+        xd  = sum_xd[m] - sum_x[m] * sum_d[m] / n;
+        dd  = sum_dd[m] - sum_d[m] * sum_d[m] / n;
+        yx  = sum_yx[m] - sum_y[m] * sum_x[m] / n;
+        yd  = sum_yd[m] - sum_y[m] * sum_d[m] / n;
+        det = xx * dd - xd * xd;
+        if (det == 0.0) det = 1.0;
+        a[m] = (yx * dd - yd * xd) / det;
+        b[m] = (xx * yd - xd * yx) / det;
+        c[m] = (sum_y[m] - a[m] * sum_x[m] - b[m] * sum_d[m]) / n;
+        power_x  += xx / n / lanes;
+        power_d  += dd / n / lanes;
+        cross_xd += xd / n / lanes;
+      end
+    endfunction
+
+    function real mean_of(real values [MAX_LANES]);
+      real total;
+      total = 0.0;
+      for (int m = 0; m < lanes; m++) total += values[m];
+      return total / lanes;
+    endfunction
+
+    // mean square of the lane-dependent part of the output, in LSB^2
+    function real error_power();
+      real mean_a;
+      real mean_b;
+      real mean_c;
+      real da;
+      real db;
+      real total;
+      fit_lanes();
+      mean_a = mean_of(a);
+      mean_b = mean_of(b);
+      mean_c = mean_of(c);
+      total  = 0.0;
+      for (int m = 0; m < lanes; m++) begin
+        da     = a[m] - mean_a;
+        db     = b[m] - mean_b;
+        total += da * da * power_x + 2.0 * da * db * cross_xd + db * db * power_d +
+                 (c[m] - mean_c) * (c[m] - mean_c);
+      end
+      return total / lanes;
+    endfunction
+
+    function string image();
+      string text;
+      text = "";
+      for (int m = 0; m < lanes; m++) begin
+        text = {text, $sformatf(" lane %0d gain %.4f%% delay %.4f offset %.3f;", m,
+                                100.0 * (a[m] - 1.0), b[m] / a[m], c[m])};
+      end
+      return text;
+    endfunction
+  endclass
+
   // ==========================================================================
   // APB transfers
   // ==========================================================================

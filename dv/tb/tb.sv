@@ -804,6 +804,7 @@ module tb #(
     snoop_apb();
     track_blocks();
     track_reference();
+    track_fit();
 
     step_model();
     if (chg_model_swap_done(model) != 0) block_check_edge = edge_count + 1 + SWAP_SETTLE;
@@ -826,6 +827,31 @@ module tb #(
   // ==========================================================================
 
   adc_source adc_src;
+  adc_synth  synth;
+
+  // overrange bits added to the word taken at a given edge
+  logic [MAX_LANES-1:0] ovr_plan [longint];
+
+  // ideal samples of the synthesized words, by the edge that takes them
+  longint ideal_edge [RING];
+  real    ideal_x    [RING][L];
+  real    ideal_d    [RING][L];
+
+  function automatic void note_word(ref adc_word_t word, input longint take_edge);
+    int index;
+    if (ovr_plan.exists(take_edge)) begin
+      word.ovr |= ovr_plan[take_edge];
+      ovr_plan.delete(take_edge);
+    end
+    if (synth == null || !synth.fresh) return;
+    index             = int'(take_edge % RING);
+    ideal_edge[index] = take_edge;
+    for (int m = 0; m < L; m++) begin
+      ideal_x[index][m] = synth.ideal[m];
+      ideal_d[index][m] = synth.slope[m];
+    end
+    synth.fresh = 1'b0;
+  endfunction
 
   // Drivers act one time unit after the falling edge, after any test process
   // woken by that edge has queued its work.
@@ -834,11 +860,13 @@ module tb #(
     adc_valid = 1'b0;
     adc_data  = '0;
     adc_ovr   = '0;
+    for (int i = 0; i < RING; i++) ideal_edge[i] = -1;
     forever begin
       @(negedge clk);
       #1;
       if (adc_src != null) begin
         word      = adc_src.next();
+        note_word(word, edge_count + 1);
         adc_valid = word.valid;
         adc_ovr   = word.ovr[L-1:0];
         for (int m = 0; m < L; m++) begin
@@ -851,6 +879,24 @@ module tb #(
       end
     end
   end
+
+  // ==========================================================================
+  // Lane fit of the stream
+  // ==========================================================================
+
+  lane_fit fit;
+  bit      fit_on;
+
+  // output words against the ideal samples of their input words
+  function automatic void track_fit();
+    int index;
+    if (fit == null || !fit_on || s_tvalid !== 1'b1) return;
+    index = int'((edge_count - LATENCY) % RING);
+    if (edge_count < LATENCY || ideal_edge[index] != edge_count - LATENCY) return;
+    for (int m = 0; m < L; m++) begin
+      fit.add(m, real'(out_sample(m)), ideal_x[index][m], ideal_d[index][m]);
+    end
+  endfunction
 
   // ==========================================================================
   // APB master

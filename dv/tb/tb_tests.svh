@@ -814,6 +814,25 @@
     return 32'(q_min) | (32'(q_max) << 8) | (32'(q_init) << 16);
   endfunction
 
+  // Reset step bounds of the default build, (q_min, q_max, q_init) of K, G,
+  // S and B. Other builds add C - 18 to the tap fields, and every bound is
+  // limited to 0 to C - 2.
+  localparam int RESET_STEP_ACQ [NUM_FIELDS][3] = '{'{2, 12, 8}, '{5, 11, 8}, '{6, 11, 7},
+                                                    '{0, 3, 0}};
+  localparam int RESET_STEP_TRK [NUM_FIELDS][3] = '{'{0, 0, 0}, '{2, 2, 2}, '{3, 3, 3},
+                                                    '{0, 0, 0}};
+
+  function automatic bit [31:0] reset_step_word(bit tracking, int field);
+    int bound [3];
+    for (int i = 0; i < 3; i++) begin
+      bound[i] = tracking ? RESET_STEP_TRK[field][i] : RESET_STEP_ACQ[field][i];
+      if (field != FIELD_K) bound[i] += C - 18;
+      if (bound[i] < 0) bound[i] = 0;
+      if (bound[i] > C - 2) bound[i] = C - 2;
+    end
+    return step_word(bound[0], bound[1], bound[2]);
+  endfunction
+
   function automatic void reset_image(ref reg_image_t image[$]);
     bit [31:0] good_bound;
     bit [31:0] revert_bound;
@@ -822,7 +841,7 @@
     add_image(image, ADDR_ID, 32'h4348_4701);
     add_image(image, ADDR_CONFIG, 32'(L) | (32'(W) << 8) | (32'(C) << 16) | (32'd8 << 24));
     add_image(image, ADDR_CTRL, 32'h0);
-    add_image(image, ADDR_STATUS, 32'd12 << 16);
+    add_image(image, ADDR_STATUS, 32'd14 << 16);
     add_image(image, ADDR_IRQ_STATUS, 32'h0);
     add_image(image, ADDR_IRQ_ENABLE, 32'h0);
     add_image(image, ADDR_OVR_STICKY, 32'h0);
@@ -831,11 +850,11 @@
     add_image(image, ADDR_QUAL, 32'd4 | (32'd6 << 8) | (32'd4 << 16) | (32'd2 << 24));
     add_image(image, ADDR_CLIP_LIMIT, 32'd16);
     add_image(image, ADDR_GUARD, 32'd4 | (32'd6 << 8) | (32'd64 << 16));
-    add_image(image, ADDR_GEAR_ACQ, 32'd12 | (32'd3 << 8));
+    add_image(image, ADDR_GEAR_ACQ, 32'd14 | (32'd2 << 8));
     add_image(image, ADDR_GEAR_TRK, 32'd16 | (32'd3 << 8));
     for (int f = 0; f < NUM_FIELDS; f++) begin
-      add_image(image, ADDR_GEAR_ACQ + 12'(4 + 4 * f), step_word(0, 10, 6));
-      add_image(image, ADDR_GEAR_TRK + 12'(4 + 4 * f), step_word(0, 0, 0));
+      add_image(image, ADDR_GEAR_ACQ + 12'(4 + 4 * f), reset_step_word(1'b0, f));
+      add_image(image, ADDR_GEAR_TRK + 12'(4 + 4 * f), reset_step_word(1'b1, f));
     end
     add_image(image, ADDR_GEAR_ACQ + 12'h14, good_bound);
     add_image(image, ADDR_GEAR_ACQ + 12'h18, revert_bound);
@@ -1226,22 +1245,1226 @@
   endtask
 
   // ==========================================================================
+  // Signal tests, common steps
+  // ==========================================================================
+
+  localparam real FULL_SCALE = real'(longint'(1) << (W - 1));
+  localparam int  KF         = k_frac(CFG);
+
+  // VERDICT bits
+  localparam int VERDICT_QUALIFIED = 6;
+  localparam int VERDICT_GOOD      = 9;
+  localparam int VERDICT_REVERT    = 10;
+  localparam int VERDICT_VALID     = 11;
+
+  localparam int STATUS_ARMED = 4;
+
+  // counters
+  localparam int COUNT_UPDATES        = 1;
+  localparam int COUNT_REVERTS        = 2;
+  localparam int COUNT_FRZ_CLIPPING   = 6;
+  localparam int COUNT_FRZ_DEGENERATE = 7;
+  localparam int COUNT_FRZ_COHERENT   = 8;
+  localparam int COUNT_SAT_WORDS      = 11;
+
+  localparam logic [11:0] ADDR_CLIP_COUNT = ADDR_STAT_GLOBAL + 12'h10;
+  localparam logic [11:0] ADDR_SAT_COUNT  = ADDR_STAT_GLOBAL + 12'h14;
+  localparam logic [11:0] ADDR_SNAP_INFO  = ADDR_STAT_GLOBAL + 12'h18;
+
+  function automatic string reasons_image(bit [31:0] verdict);
+    string text;
+    string names [NUM_REASONS];
+    names = '{"disabled", "aborted", "low power", "clipping", "degenerate", "coherent"};
+    text  = verdict[VERDICT_QUALIFIED] ? "qualified" : "frozen:";
+    for (int r = 0; r < NUM_REASONS; r++) if (verdict[r]) text = {text, " ", names[r]};
+    if (verdict[VERDICT_GOOD]) text = {text, ", good"};
+    if (verdict[VERDICT_REVERT]) text = {text, ", revert"};
+    return text;
+  endfunction
+
+  function automatic bit [31:0] guard_word(int acq_updates);
+    return 32'(QUAL_RESET.revert_count) | (32'(QUAL_RESET.bfreeze_shift) << 8) |
+           (32'(acq_updates) << 16);
+  endfunction
+
+  function automatic bit [31:0] revert_bound_reset();
+    return 32'(L) << (C + 2);
+  endfunction
+
+  function automatic real tap_value(logic signed [C-1:0] coef);
+    return real'(coef) / real'(longint'(1) << TF);
+  endfunction
+
+  function automatic real k_value(logic signed [C-1:0] coef);
+    return real'(coef) / real'(longint'(1) << KF);
+  endfunction
+
+  task automatic expect_true(bit condition, string what);
+    compare(CHECK_SPEC, what, 64'(1), 64'(condition));
+  endtask
+
+  task automatic synth_setup(int block_log2);
+    test_setup(block_log2);
+    synth          = new(L, W);
+    directed.after = synth;
+  endtask
+
+  // edge at which the block that started at start issues its decision
+  function automatic longint decision_edge(longint start, int block_log2);
+    return start + (longint'(1) << block_log2) + LATENCY - 1 + 4 + SEQ_LEN;
+  endfunction
+
+  task automatic read_value(bit [11:0] addr, output bit [31:0] value);
+    bit err;
+    reg_read(addr, value, err);
+    compare(CHECK_SPEC, $sformatf("pslverr of read 0x%03h", addr), 64'(0), 64'(err));
+  endtask
+
+  // VERDICT of the current block, read once the block is decided
+  task automatic block_verdict(output bit [31:0] verdict);
+    longint decided;
+    decided = decision_edge(blk_start, blk_n);
+    while (edge_count < decided) @(negedge clk);
+    read_value(ADDR_VERDICT, verdict);
+    expect_true(verdict[VERDICT_VALID], "VERDICT VALID after a decision");
+    if (trace) $display("cycle %0d: block %0d %s", edge_count, blk_index, reasons_image(verdict));
+  endtask
+
+  // the block of the given index, reporting one that went by unseen
+  task automatic wait_block_index(int index);
+    while (!blk_running || blk_index < index) @(negedge clk);
+    if (blk_index != index) report($sformatf("test %s: block %0d went by unseen", test_name,
+                                             index));
+  endtask
+
+  task automatic read_bank(bit [11:0] base, output chg_bank_t bank);
+    apb_txn txns[$];
+    apb_txn txn;
+    for (int m = 0; m < L; m++) begin
+      for (int f = 0; f < NUM_FIELDS; f++) begin
+        txn = new(1'b0, bank_addr(base, m, f), '0, 4'h0, 0);
+        txns.push_back(txn);
+      end
+    end
+    apb_burst(txns);
+    for (int m = 0; m < L; m++) begin
+      for (int f = 0; f < NUM_FIELDS; f++) begin
+        txn     = txns[m * NUM_FIELDS + f];
+        bank[m] = coef_with(bank[m], f, txn.rdata[C-1:0]);
+        compare(CHECK_SPEC, $sformatf("pslverr of bank read 0x%03h", txn.addr), 64'(0),
+                64'(txn.slverr));
+      end
+    end
+  endtask
+
+  task automatic commit_bank(chg_bank_t bank);
+    load_shadow(bank, 1'b0);
+    expect_write(ADDR_CTRL, CTRL_COMMIT, 1'b0);
+    wait_swap_landed();
+  endtask
+
+  // Returns on the falling edge before the next block start, so a change of
+  // the signal made now reaches the first word of the next block.
+  task automatic wait_next_block_edge();
+    wait_edge(blk_next - 1);
+  endtask
+
+  function automatic real field_mean(chg_bank_t bank, int field);
+    real total;
+    total = 0.0;
+    for (int m = 0; m < L; m++) total += real'(coef_field(bank[m], field));
+    return total / L;
+  endfunction
+
+  // ==========================================================================
+  // tones
+  // ==========================================================================
+
+  // Tone of index k on the grid k*fs/(2*LANES). At k = 0 and k = LANES the
+  // phase sets the level of every lane, so it is kept near the crest.
+  function automatic void add_grid_tone(int k, real amplitude);
+    real start_phase;
+    if (k == 0 || k == L) start_phase = 1.5707963 + (2.0 * uniform() - 1.0);
+    else start_phase = TWO_PI * uniform();
+    synth.add_tone(real'(k) / (2.0 * L), amplitude, start_phase);
+  endfunction
+
+  // Kinds: k >= 0 a single tone on the grid, MIX_LOW_PAIR the tones at k = 1
+  // and 2 of equal amplitude, MIX_DC_LOW a DC level with the tone at k = 1.
+  localparam int MIX_LOW_PAIR = -1;
+  localparam int MIX_DC_LOW   = -2;
+
+  function automatic string tone_image(int kind);
+    if (kind == MIX_LOW_PAIR) return $sformatf("tones at fs/%0d and fs/%0d", 2 * L, L);
+    if (kind == MIX_DC_LOW) return $sformatf("DC with a tone at fs/%0d", 2 * L);
+    return $sformatf("tone at %0d*fs/%0d", kind, 2 * L);
+  endfunction
+
+  function automatic void set_tone_kind(int kind);
+    real amplitude;
+    synth.clear();
+    case (kind)
+      MIX_LOW_PAIR: begin
+        add_grid_tone(1, 0.4 * FULL_SCALE);
+        add_grid_tone(2, 0.4 * FULL_SCALE);
+      end
+      MIX_DC_LOW: begin
+        synth.dc = (($urandom_range(1) == 0) ? 0.4 : -0.4) * FULL_SCALE;
+        add_grid_tone(1, 0.4 * FULL_SCALE);
+      end
+      default: begin
+        amplitude = (0.5 + 0.3 * uniform()) * FULL_SCALE;
+        add_grid_tone(kind, amplitude);
+      end
+    endcase
+  endfunction
+
+  // Single tones at k*fs/(2*LANES) of both parities and the mixes of finding
+  // R6, with adaptation enabled: every enabled block is frozen as degenerate
+  // and the committed bank stays.
+  task automatic test_tones();
+    int        blocks;
+    int        kinds [$];
+    int        candidates [$];
+    chg_bank_t bank;
+    bit [31:0] verdict;
+    bit [31:0] value;
+    blocks     = 2;
+    void'($value$plusargs("blocks=%d", blocks));
+    candidates = {0, 1, 2, 3, L / 2, L - 1, L, MIX_LOW_PAIR, MIX_DC_LOW};
+    foreach (candidates[i]) begin
+      if (candidates[i] <= L && !(candidates[i] inside {kinds})) kinds.push_back(candidates[i]);
+    end
+    kinds.shuffle();
+    synth_setup(9);
+    wait_block_log2(9);
+    bank = random_bank(C - 6);
+    commit_bank(bank);
+    expect_write(ADDR_IRQ_STATUS, 32'h1ff, 1'b0);
+    expect_write(ADDR_CTRL, CTRL_CLEAR, 1'b0);
+
+    wait_next_block_edge();
+    set_tone_kind(kinds[0]);
+    wait_block_start();
+    expect_write(ADDR_CTRL, CTRL_ENABLE, 1'b0);
+
+    foreach (kinds[i]) begin
+      if (i > 0) begin
+        wait_next_block_edge();
+        set_tone_kind(kinds[i]);
+      end
+      for (int b = 0; b < blocks; b++) begin
+        wait_block_start();
+        expect_true(blk_enabled, "block began enabled");
+        block_verdict(verdict);
+        $display("tones: %s, block %0d: %s", tone_image(kinds[i]), blk_index,
+                 reasons_image(verdict));
+        compare(CHECK_SPEC, $sformatf("QUALIFIED for a %s", tone_image(kinds[i])), 64'(0),
+                64'(verdict[VERDICT_QUALIFIED]));
+        compare(CHECK_SPEC, $sformatf("degenerate reason for a %s", tone_image(kinds[i])),
+                64'(1), 64'(verdict[REASON_DEGENERATE]));
+      end
+    end
+
+    // nothing landed
+    expect_bank(ADDR_BANK_ACTIVE, bank, "active bank after the tones");
+    expect_bank(ADDR_BANK_SHADOW, bank, "shadow bank after the tones");
+    expect_bank(ADDR_BANK_GOOD, bank, "last-good bank after the tones");
+    expect_read(ADDR_COUNTERS + 12'(4 * COUNT_UPDATES), 32'h0);
+    read_value(ADDR_COUNTERS + 12'(4 * COUNT_FRZ_DEGENERATE), value);
+    expect_true(value >= 32'(kinds.size() * blocks), "FRZ_DEGENERATE counts every tone block");
+    expect_read(ADDR_IRQ_STATUS, 32'h0, 32'h1 << CAUSE_SWAP);
+    expect_write(ADDR_CTRL, 32'h0, 1'b0);
+  endtask
+
+  // ==========================================================================
+  // s1_coherent
+  // ==========================================================================
+
+  // Finding S1: white noise of power 1 and a tone of power 0.1 at fs/16, no
+  // mismatch. Every enabled block is frozen as coherent.
+  task automatic test_s1_coherent();
+    int        blocks;
+    real       sigma;
+    chg_bank_t held;
+    bit [31:0] verdict;
+    bit [31:0] value;
+    blocks = 6;
+    void'($value$plusargs("blocks=%d", blocks));
+    sigma = FULL_SCALE / 8.0;
+    synth_setup(10);
+    wait_block_log2(10);
+    expect_write(ADDR_CTRL, CTRL_CLEAR, 1'b0);
+
+    wait_next_block_edge();
+    synth.noise_rms = sigma;
+    synth.add_tone(1.0 / 16.0, sigma * $sqrt(0.2), TWO_PI * uniform());
+    wait_block_start();
+    read_bank(ADDR_BANK_ACTIVE, held);
+    expect_write(ADDR_CTRL, CTRL_ENABLE | (($urandom_range(1) == 0) ? CTRL_MAGNITUDE : 0), 1'b0);
+
+    for (int b = 0; b < blocks; b++) begin
+      wait_block_start();
+      block_verdict(verdict);
+      $display("s1_coherent: block %0d: %s", blk_index, reasons_image(verdict));
+      compare(CHECK_SPEC, "QUALIFIED with a tone of power 0.1 at fs/16", 64'(0),
+              64'(verdict[VERDICT_QUALIFIED]));
+      compare(CHECK_SPEC, "coherent reason with a tone of power 0.1 at fs/16", 64'(1),
+              64'(verdict[REASON_COHERENT]));
+    end
+
+    expect_bank(ADDR_BANK_ACTIVE, held, "active bank after the coherent blocks");
+    expect_read(ADDR_COUNTERS + 12'(4 * COUNT_UPDATES), 32'h0);
+    read_value(ADDR_COUNTERS + 12'(4 * COUNT_FRZ_COHERENT), value);
+    expect_true(value >= 32'(blocks), "FRZ_COHERENT counts every enabled block");
+    expect_write(ADDR_CTRL, 32'h0, 1'b0);
+  endtask
+
+  // ==========================================================================
+  // clip_burst
+  // ==========================================================================
+
+  // Overrange bursts placed around the next block: inside its window, across
+  // its start, across its window end and scattered. Only window words count.
+  localparam int CLIP_INSIDE  = 0;
+  localparam int CLIP_START   = 1;
+  localparam int CLIP_END     = 2;
+  localparam int CLIP_SCATTER = 3;
+  localparam int CLIP_OUTSIDE = 4;
+
+  function automatic void plan_overrange(longint take_edge);
+    ovr_plan[take_edge] = MAX_LANES'($urandom_range(1, (1 << L) - 1));
+  endfunction
+
+  // returns the number of window words of the block at start that carry a bit
+  function automatic int plan_clip_block(int kind, longint start, int block_log2, int limit);
+    longint window;
+    int     in_window;
+    int     in_guard;
+    longint first;
+    longint spot;
+    int     placed;
+    window  = longint'(1) << block_log2;
+    in_window  = limit + $urandom_range(1);
+    in_guard = $urandom_range(1, 30);
+    case (kind)
+      CLIP_INSIDE: begin
+        first = start + 4 + $urandom_range(int'(window) - in_window - 8);
+        for (int i = 0; i < in_window; i++) plan_overrange(first + i);
+      end
+      CLIP_START: begin
+        for (int i = 1; i <= in_guard; i++) plan_overrange(start - i);
+        for (int i = 0; i < in_window; i++) plan_overrange(start + i);
+      end
+      CLIP_END: begin
+        for (int i = 1; i <= in_window; i++) plan_overrange(start + window - i);
+        for (int i = 0; i < in_guard; i++) plan_overrange(start + window + i);
+      end
+      CLIP_SCATTER: begin
+        placed = 0;
+        while (placed < in_window) begin
+          spot = start + $urandom_range(int'(window) - 1);
+          if (!ovr_plan.exists(spot)) begin
+            plan_overrange(spot);
+            placed++;
+          end
+        end
+      end
+      default: begin
+        in_window = 0;
+        for (int i = 1; i <= in_guard; i++) plan_overrange(start - i);
+        for (int i = 0; i < in_guard; i++) plan_overrange(start + window + i);
+      end
+    endcase
+    return in_window;
+  endfunction
+
+  function automatic string clip_image(int kind);
+    case (kind)
+      CLIP_INSIDE:  return "burst inside the window";
+      CLIP_START:   return "burst across the block start";
+      CLIP_END:     return "burst across the window end";
+      CLIP_SCATTER: return "scattered words";
+      default:      return "bursts in the guard words only";
+    endcase
+  endfunction
+
+  task automatic test_clip_burst();
+    int        rounds;
+    int        limits [$];
+    int        kind;
+    int        planned_kind;
+    int        planned_count;
+    int        planned_limit;
+    int        count;
+    int        limit;
+    int        clipped_blocks;
+    bit        have_plan;
+    bit [31:0] verdict;
+    bit [31:0] value;
+    bit [31:0] counter_before;
+    rounds = 12;
+    void'($value$plusargs("rounds=%d", rounds));
+    limits = {16, 0, 1, 5};
+    synth_setup(9);
+    synth.add_band(8, 0.01, 0.2, FULL_SCALE / 8.0, 0.02, 1 << 9);
+    wait_block_log2(9);
+    expect_write(ADDR_CTRL, CTRL_ENABLE, 1'b0);
+    read_value(ADDR_COUNTERS + 12'(4 * COUNT_FRZ_CLIPPING), counter_before);
+    limit = 16;
+    wait_block_start();
+
+    for (int round = 0; round <= rounds; round++) begin
+      // the next block's bursts and limit, planned a block ahead
+      if (round < rounds) begin
+        planned_limit = limits[$urandom_range(limits.size() - 1)];
+        planned_kind  = (round < 5) ? round : $urandom_range(CLIP_OUTSIDE);
+        planned_count = plan_clip_block(planned_kind, blk_next, blk_n, planned_limit);
+      end
+
+      block_verdict(verdict);
+      read_value(ADDR_CLIP_COUNT, value);
+      if (have_plan) begin
+        $display("clip_burst: block %0d, %s, %0d window words, CLIP_LIMIT %0d: %s", blk_index,
+                 clip_image(kind), count, limit, reasons_image(verdict));
+        compare(CHECK_SPEC, $sformatf("CLIP_COUNT of a block with %s", clip_image(kind)),
+                64'(count), 64'(value));
+        compare(CHECK_SPEC, $sformatf("clipping reason, %0d words against CLIP_LIMIT %0d", count,
+                                      limit), 64'(count > limit), 64'(verdict[REASON_CLIPPING]));
+        compare(CHECK_SPEC, "reasons other than clipping", 64'(0),
+                64'(verdict[NUM_REASONS-1:0] & ~(32'h1 << REASON_CLIPPING)));
+        if (count > limit) clipped_blocks++;
+      end else begin
+        compare(CHECK_SPEC, "CLIP_COUNT of a block without overrange", 64'(0), 64'(value));
+      end
+
+      // the new limit acts after this block's sequence and before the next
+      if (round < rounds) begin
+        if (planned_limit != limit) expect_write(ADDR_CLIP_LIMIT, 32'(planned_limit), 1'b0);
+        limit = planned_limit;
+        kind  = planned_kind;
+        count = planned_count;
+      end
+      have_plan = round < rounds;
+      if (round < rounds) wait_block_start();
+    end
+
+    read_value(ADDR_COUNTERS + 12'(4 * COUNT_FRZ_CLIPPING), value);
+    compare(CHECK_SPEC, "FRZ_CLIPPING increments", 64'(clipped_blocks),
+            64'(value - counter_before));
+    require(clipped_blocks > 0 && clipped_blocks < rounds, "the rounds did not mix both outcomes");
+    expect_write(ADDR_CTRL, 32'h0, 1'b0);
+  endtask
+
+  // ==========================================================================
+  // r7_saturation
+  // ==========================================================================
+
+  // Finding R7: one lane's G at or near its upper clamp saturates the output
+  // on a full-scale input without overrange bits. No block is frozen for
+  // clipping, G comes down and the saturation count falls.
+  task automatic test_r7_saturation();
+    int                  blocks;
+    int                  hot;
+    bit                  narrow;
+    logic signed [C-1:0] g_max;
+    logic signed [C-1:0] g_start;
+    chg_bank_t           bank;
+    chg_bank_t           final_bank;
+    bit [31:0]           verdict;
+    bit [31:0]           value;
+    bit [31:0]           sat_first;
+    bit [31:0]           sat_last;
+    blocks = 40;
+    void'($value$plusargs("blocks=%d", blocks));
+    synth_setup(10);
+    synth.uniform_amp = FULL_SCALE;
+    wait_block_log2(10);
+
+    // Hot lane at the clamp in force. The other lanes sit as far below unity,
+    // because in sign mode every lane steps by the same amount each block and
+    // the lanes meet halfway between the hot lane and the rest.
+    hot    = $urandom_range(L - 1);
+    narrow = $urandom_range(1);
+    g_max  = narrow ? C'(1 << (C - 3)) : C'((1 << (C - 1)) - 1);
+    if (narrow) begin
+      expect_write(clamp_addr(ADDR_CLAMP, FIELD_G, 1'b1), sext_coef(g_max), 1'b0);
+    end
+    g_start = g_max - C'($urandom_range(7));
+    bank    = '0;
+    for (int m = 0; m < L; m++) bank[m].g = (m == hot) ? g_start : -g_start;
+    commit_bank(bank);
+    expect_read(clamp_addr(ADDR_CLAMP_FORCE, FIELD_G, 1'b1), sext_coef(g_max));
+    expect_write(ADDR_CTRL, CTRL_CLEAR, 1'b0);
+
+    wait_block_start();
+    block_verdict(verdict);
+    read_value(ADDR_SAT_COUNT, sat_first);
+    expect_read(ADDR_CLIP_COUNT, 32'h0);
+    expect_write(ADDR_CTRL, CTRL_ENABLE, 1'b0);
+    $display("r7_saturation: lane %0d G %0d (%s clamp), %0d saturated words in the first window",
+             hot, g_start, narrow ? "narrowed" : "reset", sat_first);
+
+    for (int b = 0; b < blocks; b++) begin
+      wait_block_start();
+      block_verdict(verdict);
+      read_value(ADDR_SAT_COUNT, sat_last);
+      expect_read(ADDR_CLIP_COUNT, 32'h0);
+      if (trace || b % 4 == 0) $display("r7_saturation: block %0d, %0d saturated words: %s",
+                                        blk_index, sat_last, reasons_image(verdict));
+      compare(CHECK_SPEC, "clipping reason with a saturating bank", 64'(0),
+              64'(verdict[REASON_CLIPPING]));
+    end
+
+    read_bank(ADDR_BANK_ACTIVE, final_bank);
+    $display("r7_saturation: G of lane %0d went from %0d to %0d, saturated words %0d to %0d", hot,
+             g_start, final_bank[hot].g, sat_first, sat_last);
+    expect_true(sat_first > 0, "the bank saturates the output");
+    expect_true(sat_last < sat_first, "the saturation count fell");
+    expect_true(final_bank[hot].g < g_start - g_start / 8, "G of the hot lane came down");
+    expect_read(ADDR_COUNTERS + 12'(4 * COUNT_FRZ_CLIPPING), 32'h0);
+    read_value(ADDR_COUNTERS + 12'(4 * COUNT_SAT_WORDS), value);
+    expect_true(value > 0, "SAT_WORDS counted the saturated words");
+    read_value(ADDR_COUNTERS + 12'(4 * COUNT_UPDATES), value);
+    expect_true(value > 0, "blocks updated the bank");
+    expect_write(ADDR_CTRL, 32'h0, 1'b0);
+  endtask
+
+  // ==========================================================================
+  // block_edges
+  // ==========================================================================
+
+  localparam int EDGE_MID = 1000;
+
+  // an edge early in the current block, clear of its sequence
+  function automatic longint mid_block_edge();
+    longint target;
+    target = edge_count + 4 + $urandom_range(60);
+    while (seq_busy_at(target)) target++;
+    return target;
+  endfunction
+
+  function automatic string offset_image(int offset);
+    if (offset == EDGE_MID) return "mid-block";
+    return $sformatf("%0d edges from the block start", offset);
+  endfunction
+
+  // shadow writes queued back to back from the given acting edge, each
+  // expected refused when it acts from refused_from to refused_until
+  task automatic shadow_writes_at(longint act, int count, longint refused_from,
+                                  longint refused_until, output apb_txn txns[$]);
+    apb_txn txn;
+    txns = {};
+    for (int i = 0; i < count; i++) begin
+      txn = new(1'b1, bank_addr(ADDR_BANK_SHADOW, $urandom_range(L - 1), $urandom_range(3)),
+                sext_coef(C'(signed_random(C - 3))), 4'hf, 0);
+      txns.push_back(txn);
+    end
+    wait_edge(act - 2);
+    apb_burst(txns);
+    compare(CHECK_SPEC, "acting edge of the first shadow write", 64'(act),
+            64'(txns[0].act_edge()));
+    foreach (txns[i]) begin
+      compare(CHECK_SPEC, $sformatf("pslverr of a shadow write at edge %0d, refused %0d to %0d",
+                                    txns[i].act_edge(), refused_from, refused_until),
+              64'(txns[i].act_edge() >= refused_from && txns[i].act_edge() <= refused_until),
+              64'(txns[i].slverr));
+    end
+  endtask
+
+  // BLOCK_LOG2 written one edge before a block start, on it, one edge after
+  // it and mid-block: a write acting on the start edge is not seen by that
+  // block. Each block's length is read in STATUS and SNAP_INFO and shown by
+  // the landing edge of a commit. Then shadow writes on a block-start edge,
+  // on a swap point and on the start edge of an enabled block.
+  task automatic test_block_edges();
+    int        offsets [$];
+    int        offset;
+    int        old_log2;
+    int        new_log2;
+    int        expected;
+    int        rounds;
+    int        lane;
+    int        field;
+    longint    target;
+    longint    next_start;
+    longint    landing;
+    apb_txn    txn;
+    apb_txn    txns[$];
+    chg_bank_t bank;
+    bit [31:0] value;
+    bit [31:0] verdict;
+    rounds = 1;
+    void'($value$plusargs("rounds=%d", rounds));
+    for (int round = 0; round < rounds; round++) offsets = {offsets, -1, 0, 1, EDGE_MID};
+    offsets.shuffle();
+    test_setup(8);
+    noise.set_rough(2, 1, 10);
+    wait_block_log2(8);
+
+    // block length
+    foreach (offsets[i]) begin
+      offset = offsets[i];
+      wait_block_start();
+      old_log2   = blk_n;
+      new_log2   = (old_log2 == 8) ? 9 : 8;
+      next_start = blk_next;
+      target     = (offset == EDGE_MID) ? mid_block_edge() : next_start + offset;
+      txn = new(1'b1, ADDR_GEAR_ACQ, GEAR_WORD0_FIXED | 32'(new_log2), 4'hf, 0);
+      apb_at(txn, target);
+      compare(CHECK_SPEC, "pslverr of a BLOCK_LOG2 write", 64'(0), 64'(txn.slverr));
+      expected = (target < next_start) ? new_log2 : old_log2;
+
+      while (blk_start < next_start) @(negedge clk);
+      read_value(ADDR_STATUS, value);
+      compare(CHECK_SPEC, $sformatf("STATUS BLOCK_LOG2 after a write %s", offset_image(offset)),
+              64'(expected), 64'(value[20:16]));
+
+      load_shadow(random_bank(C - 3), 1'b0);
+      txn = new(1'b1, ADDR_CTRL, CTRL_COMMIT, 4'hf, 0);
+      apb_run(txn);
+      compare(CHECK_SPEC, "pslverr of a commit", 64'(0), 64'(txn.slverr));
+      landing = next_start + (longint'(1) << expected) + GUARD_WORDS + 2;
+      block_verdict(verdict);
+      read_value(ADDR_SNAP_INFO, value);
+      compare(CHECK_SPEC, $sformatf("SNAP_INFO n after a write %s", offset_image(offset)),
+              64'(expected), 64'(value[12:8]));
+
+      // pending on the landing edge, landed three edges later
+      txn = new(1'b0, ADDR_STATUS, '0, 4'h0, 0);
+      apb_at(txn, landing);
+      check_pending(txn.rdata, txn.act_edge(), landing, 1'b1);
+      txns = {};
+      txn  = new(1'b0, ADDR_STATUS, '0, 4'h0, 0);
+      txns.push_back(txn);
+      apb_burst(txns);
+      check_pending(txn.rdata, txn.act_edge(), landing, 1'b1);
+      compare(CHECK_SPEC, "STATUS BLOCK_LOG2 in the block after the write", 64'(new_log2),
+              64'(txn.rdata[20:16]));
+      expect_bank(ADDR_BANK_ACTIVE, ref_active, "active bank after the commit");
+    end
+
+    // shadow write on a block-start edge, nothing pending
+    wait_block_start();
+    shadow_writes_at(blk_next, 1, 1, 0, txns);
+    lane  = int'(txns[0].addr - ADDR_BANK_SHADOW) / 16;
+    field = (int'(txns[0].addr - ADDR_BANK_SHADOW) % 16) / 4;
+    expect_read(txns[0].addr, sext_coef(saturate(longint'($signed(txns[0].wdata[C-1:0])),
+                                                 ref_force[field])));
+
+    // commit mid-block, then shadow writes on its swap point and after it
+    wait_block_start();
+    txn = new(1'b1, ADDR_CTRL, CTRL_COMMIT, 4'hf, 0);
+    apb_at(txn, mid_block_edge());
+    compare(CHECK_SPEC, "pslverr of a mid-block commit", 64'(0), 64'(txn.slverr));
+    landing = blk_next + 2;
+    shadow_writes_at(landing, 3, 0, landing, txns);
+    compare(CHECK_SPEC, "landing edge of the mid-block commit", 64'(landing),
+            64'(ref_swap_edge));
+
+    // The engine owns the shadow from the start of an enabled block, so a
+    // write acting on that start edge is still taken. A qualified block then
+    // replaces it, because every update writes the whole shadow bank.
+    noise.set_clean();
+    wait_block_start();
+    wait_block_start();
+    expect_write(ADDR_CTRL, CTRL_ENABLE, 1'b0);
+    next_start = blk_next;
+    shadow_writes_at(next_start, 2, next_start + 1, blk_next + GUARD_WORDS, txns);
+    expect_write(ADDR_CTRL, 32'h0, 1'b0);
+    lane  = int'(txns[0].addr - ADDR_BANK_SHADOW) / 16;
+    field = (int'(txns[0].addr - ADDR_BANK_SHADOW) % 16) / 4;
+    block_verdict(verdict);
+    read_value(txns[0].addr, value);
+    read_bank(ADDR_BANK_ACTIVE, bank);
+    $display("block_edges: enabled block %s, shadow lane %0d %s written 0x%08h, now 0x%08h",
+             reasons_image(verdict), lane, field_name(field), txns[0].wdata, value);
+    if (verdict[VERDICT_QUALIFIED]) begin
+      expect_true(longint'($signed(value[C-1:0])) - longint'(coef_field(bank[lane], field)) <=
+                  (longint'(1) << gear_reset(CFG, 1'b0).step[field].q_max) &&
+                  longint'(coef_field(bank[lane], field)) - longint'($signed(value[C-1:0])) <=
+                  (longint'(1) << gear_reset(CFG, 1'b0).step[field].q_max),
+                  "shadow within one step of the active bank after a qualified block");
+    end else begin
+      compare(CHECK_SPEC, "shadow write kept by a frozen block",
+              64'(sext_coef(saturate(longint'($signed(txns[0].wdata[C-1:0])), ref_force[field]))),
+              64'(value), 1'b1);
+    end
+    wait_block_start();
+    wait_block_start();
+  endtask
+
+  // ==========================================================================
+  // gear_length
+  // ==========================================================================
+
+  // With ACQ_UPDATES small the gear changes to tracking, whose BLOCK_LOG2
+  // differs from acquisition's. A tracking length written right after the
+  // decision applies to the next block, one written on a block-start edge
+  // only to the block after. A commit's return to acquisition brings the
+  // acquisition length back from the following block.
+  task automatic test_gear_length();
+    int        acq_updates;
+    int        updates;
+    int        trk_log2;
+    bit [31:0] verdict;
+    bit [31:0] status;
+    bit [31:0] value;
+    apb_txn    txn;
+    longint    landing;
+    acq_updates = 2;
+    void'($value$plusargs("acq_updates=%d", acq_updates));
+    synth_setup(9);
+    synth.add_band(8, 0.01, 0.2, FULL_SCALE / 8.0, 0.02);
+    expect_write(ADDR_GEAR_TRK, GEAR_WORD0_FIXED | 32'd8, 1'b0);
+    expect_write(ADDR_GUARD, guard_word(acq_updates), 1'b0);
+    wait_block_log2(9);
+    expect_write(ADDR_IRQ_STATUS, 32'h1ff, 1'b0);
+    expect_write(ADDR_CTRL, CTRL_ENABLE, 1'b0);
+
+    // acquisition up to the gear change
+    for (int b = 0; b < 24 && updates < acq_updates; b++) begin
+      wait_block_start();
+      block_verdict(verdict);
+      if (verdict[VERDICT_QUALIFIED] && !verdict[VERDICT_REVERT]) updates++;
+      read_value(ADDR_STATUS, status);
+      compare(CHECK_SPEC, $sformatf("STATUS GEAR after %0d of %0d updates", updates, acq_updates),
+              64'(updates >= acq_updates), 64'(status[STATUS_GEAR]));
+    end
+    require(updates == acq_updates, "too few qualified blocks to change the gear");
+    expect_read(ADDR_IRQ_STATUS, 32'h1 << CAUSE_GEAR_CHANGE, 32'h1 << CAUSE_GEAR_CHANGE);
+
+    // tracking length written right after the deciding sequence
+    trk_log2 = 10;
+    expect_write(ADDR_GEAR_TRK, GEAR_WORD0_FIXED | 32'(trk_log2), 1'b0);
+    require(edge_count < blk_next, "tracking length written too late for the next block");
+    wait_block_start();
+    read_value(ADDR_STATUS, status);
+    compare(CHECK_SPEC, "STATUS GEAR of the first tracking block", 64'(1),
+            64'(status[STATUS_GEAR]));
+    compare(CHECK_SPEC, "STATUS BLOCK_LOG2 of the first tracking block", 64'(trk_log2),
+            64'(status[20:16]));
+    block_verdict(verdict);
+    read_value(ADDR_SNAP_INFO, value);
+    compare(CHECK_SPEC, "SNAP_INFO n of the first tracking block", 64'(trk_log2),
+            64'(value[12:8]));
+
+    // tracking length written on a block-start edge
+    txn = new(1'b1, ADDR_GEAR_TRK, GEAR_WORD0_FIXED | 32'd8, 4'hf, 0);
+    apb_at(txn, blk_next);
+    read_value(ADDR_STATUS, status);
+    compare(CHECK_SPEC, "STATUS BLOCK_LOG2 after a write on the start edge", 64'(trk_log2),
+            64'(status[20:16]));
+    wait_block_start();
+    read_value(ADDR_STATUS, status);
+    compare(CHECK_SPEC, "STATUS BLOCK_LOG2 one block after a write on the start edge", 64'(8),
+            64'(status[20:16]));
+
+    // disabled, then a commit returns the engine to acquisition
+    expect_write(ADDR_CTRL, 32'h0, 1'b0);
+    wait_block_start();
+    wait_cycles(4);
+    read_value(ADDR_STATUS, status);
+    compare(CHECK_SPEC, "STATUS GEAR of a disabled block in tracking", 64'(1),
+            64'(status[STATUS_GEAR]));
+    expect_write(ADDR_IRQ_STATUS, 32'h1ff, 1'b0);
+    txn = new(1'b1, ADDR_CTRL, CTRL_COMMIT, 4'hf, 0);
+    apb_run(txn);
+    compare(CHECK_SPEC, "pslverr of the commit in tracking", 64'(0), 64'(txn.slverr));
+    landing = swap_point_after(txn.act_edge());
+    while (edge_count < landing + 1) @(negedge clk);
+    read_value(ADDR_STATUS, status);
+    compare(CHECK_SPEC, "STATUS GEAR after the commit landed", 64'(0), 64'(status[STATUS_GEAR]));
+    compare(CHECK_SPEC, "STATUS BLOCK_LOG2 of the block the commit landed in", 64'(8),
+            64'(status[20:16]));
+    expect_read(ADDR_IRQ_STATUS, 32'h1 << CAUSE_GEAR_CHANGE | 32'h1 << CAUSE_COMMIT_DONE,
+                32'h1 << CAUSE_GEAR_CHANGE | 32'h1 << CAUSE_COMMIT_DONE);
+    wait_block_start();
+    read_value(ADDR_STATUS, status);
+    compare(CHECK_SPEC, "STATUS BLOCK_LOG2 of the block after the commit", 64'(9),
+            64'(status[20:16]));
+  endtask
+
+  // ==========================================================================
+  // reset_converge
+  // ==========================================================================
+
+  // lane mismatch drawn within the given bounds, each at least 30% of them
+  function automatic real draw_within(real bound);
+    real magnitude;
+    magnitude = bound * (0.3 + 0.7 * uniform());
+    return ($urandom_range(1) == 0) ? magnitude : -magnitude;
+  endfunction
+
+  function automatic void draw_mismatch(real gain_bound, real offset_bound, real skew_bound);
+    for (int m = 0; m < L; m++) begin
+      synth.set_lane(m, 1.0 + draw_within(gain_bound), draw_within(offset_bound),
+                     draw_within(skew_bound));
+    end
+  endfunction
+
+  task automatic count_updates(int wanted, int block_limit, output int updates);
+    bit [31:0] verdict;
+    updates = 0;
+    for (int b = 0; b < block_limit && updates < wanted; b++) begin
+      wait_block_start();
+      block_verdict(verdict);
+      if (verdict[VERDICT_QUALIFIED] && !verdict[VERDICT_REVERT]) updates++;
+    end
+  endtask
+
+  task automatic expect_reset_state(string what);
+    chg_bank_t zero;
+    zero = '0;
+    expect_read(ADDR_VERDICT, 32'h0);
+    expect_read(ADDR_METRIC, 32'h0);
+    expect_read(ADDR_IRQ_STATUS, 32'h0);
+    for (int i = 0; i < NUM_COUNTERS; i++) expect_read(ADDR_COUNTERS + 12'(4 * i), 32'h0);
+    expect_bank(ADDR_BANK_ACTIVE, zero, {"active bank ", what});
+    expect_bank(ADDR_BANK_SHADOW, zero, {"shadow bank ", what});
+    expect_bank(ADDR_BANK_GOOD, zero, {"last-good bank ", what});
+  endtask
+
+  // Resets while the engine converges on mismatched lanes, inside the
+  // per-block sequence and at a random point of a window. Each release has a
+  // write acting in the first cycle after reset, on block 0's start edge, so
+  // block 0 runs with the reset values.
+  task automatic test_reset_converge();
+    int        rounds;
+    int        updates;
+    bit        in_sequence;
+    bit        enable_first;
+    longint    target;
+    longint    window_end;
+    longint    release_edge;
+    apb_txn    txn;
+    chg_bank_t bank;
+    bit [31:0] status;
+    rounds = 2;
+    void'($value$plusargs("rounds=%d", rounds));
+    synth_setup(9);
+    synth.add_band(8, 0.01, 0.15, FULL_SCALE / 8.0, 0.02, 1 << 9);
+    draw_mismatch(0.01, 0.0025 * FULL_SCALE, 0.003);
+    wait_block_log2(9);
+
+    for (int round = 0; round < rounds; round++) begin
+      expect_write(ADDR_CTRL, CTRL_ENABLE, 1'b0);
+      count_updates(3, 20, updates);
+      require(updates >= 3, "too few updates before the reset");
+      read_bank(ADDR_BANK_ACTIVE, bank);
+      require(bank != '0, "the engine never left the reset bank");
+
+      // reset asserted in the cycle target
+      wait_block_start();
+      in_sequence = (round % 2 == 0);
+      window_end  = blk_start + (longint'(1) << blk_n) + LATENCY - 1;
+      target      = in_sequence ? window_end + 5 + $urandom_range(SEQ_LEN - 2) :
+                                  blk_start + 8 + $urandom_range((1 << blk_n) - 16);
+      wait_edge(target - 2);
+      @(posedge clk);
+      #(1 + $urandom_range(HALF_PERIOD - 2));
+      if (in_sequence) compare(CHECK_SPEC, "per-block sequence running at the reset", 64'(1),
+                               64'(chg_model_state(model, STATE_SEQ_BUSY)));
+      rst_n = 1'b0;
+      wait_cycles(1 + $urandom_range(4));
+      #2;
+      rst_n        = 1'b1;
+      release_edge = edge_count;
+
+      // write in the first cycle after reset
+      enable_first = $urandom_range(1);
+      @(negedge clk);
+      txn = new(1'b1, enable_first ? ADDR_CTRL : ADDR_GEAR_ACQ,
+                enable_first ? CTRL_ENABLE : (GEAR_WORD0_FIXED | 32'd9), 4'hf, 0);
+      apb_run(txn);
+      compare(CHECK_SPEC, "acting edge of a write in the first cycle after reset",
+              64'(release_edge + 3), 64'(txn.act_edge()));
+      compare(CHECK_SPEC, "pslverr of a write in the first cycle after reset", 64'(0),
+              64'(txn.slverr));
+      compare(CHECK_SPEC, "block 0 start after the release", 64'(release_edge + 3),
+              64'(blk_start));
+      read_value(ADDR_STATUS, status);
+      compare(CHECK_SPEC, "STATUS of block 0", 64'(ACQ_BLOCK_LOG2_RESET << 16), 64'(status), 1'b1);
+      expect_read(ADDR_CTRL, enable_first ? CTRL_ENABLE : 32'h0);
+      expect_reset_state(in_sequence ? "after a reset in the sequence" :
+                                       "after a reset in the window");
+      compare(CHECK_SPEC, "first output word after reset", 64'(release_edge + 3 + LATENCY),
+              64'(first_tvalid_edge));
+      if (enable_first) expect_write(ADDR_GEAR_ACQ, GEAR_WORD0_FIXED | 32'd9, 1'b0);
+      expect_write(ADDR_GEAR_TRK, GEAR_WORD0_FIXED | 32'd9, 1'b0);
+
+      wait_block_start();
+      read_value(ADDR_STATUS, status);
+      compare(CHECK_SPEC, "STATUS BLOCK_LOG2 of block 1", 64'(9), 64'(status[20:16]));
+      compare(CHECK_SPEC, "STATUS BLOCK_ENABLED of block 1", 64'(enable_first),
+              64'(status[STATUS_BLOCK_ENABLED]));
+      $display("reset_converge: reset %s at cycle %0d after %0d updates, released at %0d",
+               in_sequence ? "in the sequence" : "in the window", target, updates, release_edge);
+    end
+
+    // convergence starts again from the reset bank
+    expect_write(ADDR_CTRL, CTRL_ENABLE, 1'b0);
+    count_updates(3, 20, updates);
+    require(updates >= 3, "too few updates after the last reset");
+    expect_write(ADDR_CTRL, 32'h0, 1'b0);
+  endtask
+
+  // ==========================================================================
+  // r9_revert
+  // ==========================================================================
+
+  // Armed by a good block, then a step of the lane gains makes REVERT_COUNT
+  // blocks bad, the last of which reverts in the given gear.
+  task automatic revert_in_gear(int gear);
+    int        revert_count;
+    bit        found;
+    bit        last;
+    bit [31:0] verdict;
+    bit [31:0] status;
+    bit [31:0] value;
+    bit [31:0] updates_before;
+    bit [31:0] reverts_before;
+    chg_bank_t good_bank;
+    chg_bank_t active_before;
+    int        first;
+    revert_count = int'(QUAL_RESET.revert_count);
+
+    for (int b = 0; b < 16 && !found; b++) begin
+      wait_block_start();
+      block_verdict(verdict);
+      found = verdict[VERDICT_GOOD];
+    end
+    require(found, $sformatf("no good block in gear %0d", gear));
+
+    // the step reaches the next block, whose decision is the first to see it
+    wait_next_block_edge();
+    for (int m = 0; m < L; m++) synth.set_lane(m, (m % 2 == 0) ? 1.25 : 0.75, 0.0, 0.0);
+    first = blk_index + 1;
+    read_value(ADDR_STATUS, status);
+    compare(CHECK_SPEC, "STATUS ARMED after a good block", 64'(1), 64'(status[STATUS_ARMED]));
+    compare(CHECK_SPEC, "STATUS GEAR before the step", 64'(gear), 64'(status[STATUS_GEAR]));
+    read_value(ADDR_COUNTERS + 12'(4 * COUNT_UPDATES), updates_before);
+    read_value(ADDR_COUNTERS + 12'(4 * COUNT_REVERTS), reverts_before);
+    read_bank(ADDR_BANK_GOOD, good_bank);
+    expect_write(ADDR_IRQ_STATUS, 32'h1ff, 1'b0);
+
+    for (int b = 1; b <= revert_count; b++) begin
+      last = b == revert_count;
+      wait_block_index(first + b - 1);
+      wait_cycles(3);
+      if (last) read_bank(ADDR_BANK_ACTIVE, active_before);
+      block_verdict(verdict);
+      read_value(ADDR_METRIC, value);
+      $display("r9_revert: gear %0d, bad block %0d, metric %0d: %s", gear, b, value,
+               reasons_image(verdict));
+      expect_true(value > revert_bound_reset(), "METRIC above REVERT_BOUND after the step");
+      compare(CHECK_SPEC, "QUALIFIED after the step", 64'(1), 64'(verdict[VERDICT_QUALIFIED]));
+      compare(CHECK_SPEC, "GOOD after the step", 64'(0), 64'(verdict[VERDICT_GOOD]));
+      compare(CHECK_SPEC, $sformatf("REVERT on bad block %0d of %0d", b, revert_count),
+              64'(last), 64'(verdict[VERDICT_REVERT]));
+      read_value(ADDR_STATUS, status);
+      compare(CHECK_SPEC, "STATUS BAD_RUN", 64'(last ? 0 : b), 64'(status[11:8]));
+      compare(CHECK_SPEC, "STATUS ARMED", 64'(!last), 64'(status[STATUS_ARMED]));
+      compare(CHECK_SPEC, "STATUS GEAR", 64'(last ? 0 : gear), 64'(status[STATUS_GEAR]));
+    end
+
+    // the reverted block counts no update
+    expect_read(ADDR_COUNTERS + 12'(4 * COUNT_UPDATES), updates_before + 32'(revert_count - 1));
+    expect_read(ADDR_COUNTERS + 12'(4 * COUNT_REVERTS), reverts_before + 1);
+    expect_read(ADDR_IRQ_STATUS, (32'h1 << CAUSE_REVERT) | (32'(gear) << CAUSE_GEAR_CHANGE),
+                (32'h1 << CAUSE_REVERT) | (32'h1 << CAUSE_GEAR_CHANGE));
+
+    // the revert's swap puts the last-good bank in force
+    wait_block_index(first + revert_count);
+    wait_cycles(3);
+    expect_bank(ADDR_BANK_ACTIVE, good_bank, "active bank after the revert");
+    expect_bank(ADDR_BANK_SHADOW, good_bank, "shadow bank after the revert");
+    expect_bank(ADDR_BANK_GOOD, good_bank, "last-good bank after the revert");
+    require(active_before != good_bank, "the bad blocks never moved the bank");
+
+    wait_next_block_edge();
+    for (int m = 0; m < L; m++) synth.set_lane(m, 1.0, 0.0, 0.0);
+  endtask
+
+  // Finding R9 with the reset guard bounds: a revert in acquisition, then
+  // one in tracking.
+  task automatic test_r9_revert();
+    bit        tracking;
+    bit [31:0] verdict;
+    bit [31:0] status;
+    synth_setup(10);
+    synth.add_band(8, 0.01, 0.15, FULL_SCALE / 8.0, 0.02, 1 << 10);
+    expect_write(ADDR_GUARD, guard_word(1000), 1'b0);
+    wait_block_log2(10);
+    expect_write(ADDR_CTRL, CTRL_ENABLE, 1'b0);
+    revert_in_gear(0);
+
+    expect_write(ADDR_GUARD, guard_word(3), 1'b0);
+    for (int b = 0; b < 20 && !tracking; b++) begin
+      wait_block_start();
+      block_verdict(verdict);
+      read_value(ADDR_STATUS, status);
+      tracking = status[STATUS_GEAR];
+    end
+    require(tracking, "the gear never changed to tracking");
+    revert_in_gear(1);
+    expect_write(ADDR_CTRL, 32'h0, 1'b0);
+  endtask
+
+  // ==========================================================================
+  // loop, r2_gain and r8_offset
+  // ==========================================================================
+
+  // Closed loop on mismatched lanes through acquisition into tracking. The
+  // interleaving error is measured on the stream before adaptation and over
+  // the last tracking block. Patterns: mixed gain, offset and delay mismatch
+  // on every lane (the bank must move each to the opposite sign), one lane's
+  // gain off by +gain percent (finding R2), and the largest offsets of
+  // opposite signs on two lanes (finding R8, no revert allowed).
+  task automatic test_loop(string pattern);
+    int        acq_blocks;
+    int        trk_blocks;
+    int        block_log2;
+    int        hot;
+    int        cold;
+    int        gain_pct;
+    int        blocks_run;
+    int        reverts;
+    int        qualified;
+    bit        magnitude;
+    bit        tracking;
+    real       error_before;
+    real       error_after;
+    real       signal;
+    real       target;
+    real       seen;
+    real       others;
+    real       tolerance;
+    real       lane_in [MAX_LANES];
+    real       lane_mean;
+    real       largest;
+    real       coef_mean;
+    int        expected_sign;
+    int        field;
+    bit [31:0] verdict;
+    bit [31:0] status;
+    bit [31:0] value;
+    chg_bank_t bank;
+    acq_blocks = 40;
+    trk_blocks = 4;
+    block_log2 = 10;
+    gain_pct   = 1;
+    void'($value$plusargs("blocks=%d", acq_blocks));
+    void'($value$plusargs("trk_blocks=%d", trk_blocks));
+    void'($value$plusargs("log2=%d", block_log2));
+    void'($value$plusargs("magnitude=%d", magnitude));
+    void'($value$plusargs("gain=%d", gain_pct));
+    synth_setup(block_log2);
+    synth.add_band(8, 0.01, 0.15, FULL_SCALE / 8.0, 0.02, 1 << block_log2);
+    hot  = $urandom_range(L - 1);
+    cold = (hot + 1 + $urandom_range(L - 2)) % L;
+    case (pattern)
+      "r2_gain":   synth.set_lane(hot, 1.0 + gain_pct / 100.0, 0.0, 0.0);
+      "r8_offset": begin
+        synth.set_lane(hot, 1.0, 0.005 * FULL_SCALE, 0.0);
+        synth.set_lane(cold, 1.0, -0.005 * FULL_SCALE, 0.0);
+      end
+      default:     draw_mismatch(0.01, 0.0025 * FULL_SCALE, 0.004);
+    endcase
+    fit = new(L);
+    expect_write(ADDR_GUARD, guard_word(acq_blocks), 1'b0);
+    wait_block_log2(block_log2);
+    expect_write(ADDR_CTRL, CTRL_CLEAR, 1'b0);
+
+    // uncorrected stream
+    wait_block_start();
+    fit.clear();
+    fit_on = 1'b1;
+    wait_block_start();
+    fit_on       = 1'b0;
+    error_before = fit.error_power();
+    signal       = fit.power_x;
+    $display("loop: %s before adaptation:%s", pattern, fit.image());
+    expect_write(ADDR_CTRL, CTRL_ENABLE | (magnitude ? CTRL_MAGNITUDE : 0), 1'b0);
+
+    // acquisition up to the gear change, then tracking
+    while (!tracking && blocks_run < 3 * acq_blocks) begin
+      wait_block_start();
+      block_verdict(verdict);
+      blocks_run++;
+      if (verdict[VERDICT_QUALIFIED]) qualified++;
+      if (verdict[VERDICT_REVERT]) reverts++;
+      read_value(ADDR_STATUS, status);
+      tracking = status[STATUS_GEAR];
+    end
+    require(tracking, "the gear never changed to tracking");
+    for (int b = 0; b < trk_blocks; b++) begin
+      wait_block_start();
+      if (b == trk_blocks - 1) begin
+        wait_edge(blk_start + LATENCY);
+        fit.clear();
+        fit_on = 1'b1;
+      end
+      block_verdict(verdict);
+      blocks_run++;
+      if (verdict[VERDICT_QUALIFIED]) qualified++;
+      if (verdict[VERDICT_REVERT]) reverts++;
+      read_value(ADDR_STATUS, status);
+      compare(CHECK_SPEC, "STATUS GEAR in tracking", 64'(1), 64'(status[STATUS_GEAR]));
+    end
+    wait_edge(blk_next + LATENCY - 1);
+    fit_on      = 1'b0;
+    error_after = fit.error_power();
+    $display("loop: %s after %0d blocks (%0d qualified):%s", pattern, blocks_run, qualified,
+             fit.image());
+    $display("loop: %s interleaving error %.1f dBc before, %.1f dBc after", pattern,
+             10.0 * $log10(error_before / signal), 10.0 * $log10(error_after / signal));
+    expect_true(error_after * 100.0 < error_before, "interleaving error fell by 20 dB");
+    read_value(ADDR_COUNTERS + 12'(4 * COUNT_REVERTS), value);
+    compare(CHECK_SPEC, "REVERTS counter", 64'(0), 64'(value));
+    compare(CHECK_SPEC, "reverted blocks seen", 64'(0), 64'(reverts));
+    read_bank(ADDR_BANK_ACTIVE, bank);
+    for (int m = 0; m < L; m++) begin
+      $display("loop: lane %0d K %.3f LSB, G %.4f%%, S %.4f%%, B %.4f%%", m, k_value(bank[m].k),
+               100.0 * tap_value(bank[m].g), 100.0 * tap_value(bank[m].s),
+               100.0 * tap_value(bank[m].b));
+    end
+
+    case (pattern)
+      "r2_gain": begin
+        others = 0.0;
+        for (int m = 0; m < L; m++) if (m != hot) others += tap_value(bank[m].g) / (L - 1);
+        seen      = tap_value(bank[hot].g) - others;
+        target    = 1.0 / (1.0 + gain_pct / 100.0) - 1.0;
+        tolerance = 0.001;
+        $display("r2_gain: lane %0d at %0d%%, G %.4f%% against the other lanes, target %.4f%%",
+                 hot, gain_pct, 100.0 * seen, 100.0 * target);
+        expect_true(seen - target < tolerance && target - seen < tolerance,
+                    "G of the mismatched lane within 0.1% of the target");
+        for (int m = 0; m < L; m++) begin
+          if (m == hot) continue;
+          expect_true(tap_value(bank[m].g) - others < tolerance &&
+                      others - tap_value(bank[m].g) < tolerance,
+                      "G of a matched lane within 0.1% of the others");
+        end
+      end
+      "r8_offset": begin
+        coef_mean = field_mean(bank, FIELD_K);
+        for (int m = 0; m < L; m++) begin
+          target    = (m == hot) ? 0.005 * FULL_SCALE : (m == cold) ? -0.005 * FULL_SCALE : 0.0;
+          seen      = (real'(bank[m].k) - coef_mean) / real'(longint'(1) << KF);
+          tolerance = 0.1 + 0.1 * 0.005 * FULL_SCALE;
+          if (m == hot || m == cold) begin
+            $display("r8_offset: lane %0d K %.3f LSB against the mean, target %.3f LSB", m,
+                     seen, target);
+          end
+          expect_true(seen - target < tolerance && target - seen < tolerance,
+                      $sformatf("K of lane %0d within %.2f LSB of its offset", m, tolerance));
+        end
+      end
+      default: begin
+        // every field moves against the lanes' own mismatch
+        for (int f = 0; f < 3; f++) begin
+          field         = (f == 0) ? FIELD_K : (f == 1) ? FIELD_G : FIELD_S;
+          expected_sign = (field == FIELD_K) ? 1 : -1;
+          for (int m = 0; m < L; m++) begin
+            lane_in[m] = (field == FIELD_K) ? synth.offset[m] :
+                         (field == FIELD_G) ? synth.gain[m] : synth.skew[m];
+          end
+          lane_mean = 0.0;
+          for (int m = 0; m < L; m++) lane_mean += lane_in[m] / L;
+          largest = 0.0;
+          for (int m = 0; m < L; m++) begin
+            lane_in[m] -= lane_mean;
+            if (lane_in[m] > largest) largest = lane_in[m];
+            if (-lane_in[m] > largest) largest = -lane_in[m];
+          end
+          coef_mean = field_mean(bank, field);
+          for (int m = 0; m < L; m++) begin
+            if (lane_in[m] < 0.5 * largest && -lane_in[m] < 0.5 * largest) continue;
+            seen = real'(coef_field(bank[m], field)) - coef_mean;
+            compare(CHECK_SPEC, $sformatf("sign of %s of lane %0d against its mismatch %.5f",
+                                          field_name(field), m, lane_in[m]),
+                    64'(expected_sign * ((lane_in[m] > 0.0) ? 1 : -1)),
+                    64'((seen > 0.0) ? 1 : -1));
+          end
+        end
+      end
+    endcase
+    expect_write(ADDR_CTRL, 32'h0, 1'b0);
+  endtask
+
+  // ==========================================================================
   // Dispatch
   // ==========================================================================
 
-  task automatic run_test(string name);
+  // Each test runs in a process of its own and reseeds it from the seed name.
+  // A Verilator build makes one routine per process with every called task
+  // inlined, and a single process calling all tests gave a routine too large
+  // for the C++ compiler.
+  int test_index = -1;
+  bit test_done;
+
+  function automatic int test_number(string name);
     case (name)
-      "latency":      test_latency();
-      "two_lanes":    test_two_lanes();
-      "fg_bank":      test_fg_bank();
-      "commit_edges": test_commit_edges();
-      "r5_enable":    test_r5_enable();
-      "r5_disable":   test_r5_disable();
-      "r13_clamp":    test_r13_clamp();
-      "reset_mid":    test_reset_mid();
-      "regmap":       test_regmap();
-      "random":       test_random();
-      "adapt":        test_adapt();
-      default:        report($sformatf("unknown test %s", name));
+      "latency":        return 0;
+      "two_lanes":      return 1;
+      "fg_bank":        return 2;
+      "commit_edges":   return 3;
+      "r5_enable":      return 4;
+      "r5_disable":     return 5;
+      "r13_clamp":      return 6;
+      "reset_mid":      return 7;
+      "regmap":         return 8;
+      "random":         return 9;
+      "adapt":          return 10;
+      "tones":          return 11;
+      "s1_coherent":    return 12;
+      "clip_burst":     return 13;
+      "r7_saturation":  return 14;
+      "block_edges":    return 15;
+      "gear_length":    return 16;
+      "reset_converge": return 17;
+      "r9_revert":      return 18;
+      "loop":           return 19;
+      "r2_gain":        return 20;
+      "r8_offset":      return 21;
+      default:          return -1;
     endcase
+  endfunction
+
+  task automatic run_test(string name);
+    test_index = test_number(name);
+    if (test_index < 0) begin
+      report($sformatf("unknown test %s", name));
+      return;
+    end
+    wait (test_done);
   endtask
+
+  task automatic enter_test();
+    process::self().srandom(seed);
+  endtask
+
+  initial begin : latency_process          wait (test_index ==  0); enter_test(); test_latency();            test_done = 1'b1; end
+  initial begin : two_lanes_process        wait (test_index ==  1); enter_test(); test_two_lanes();          test_done = 1'b1; end
+  initial begin : fg_bank_process          wait (test_index ==  2); enter_test(); test_fg_bank();            test_done = 1'b1; end
+  initial begin : commit_edges_process     wait (test_index ==  3); enter_test(); test_commit_edges();       test_done = 1'b1; end
+  initial begin : r5_enable_process        wait (test_index ==  4); enter_test(); test_r5_enable();          test_done = 1'b1; end
+  initial begin : r5_disable_process       wait (test_index ==  5); enter_test(); test_r5_disable();         test_done = 1'b1; end
+  initial begin : r13_clamp_process        wait (test_index ==  6); enter_test(); test_r13_clamp();          test_done = 1'b1; end
+  initial begin : reset_mid_process        wait (test_index ==  7); enter_test(); test_reset_mid();          test_done = 1'b1; end
+  initial begin : regmap_process           wait (test_index ==  8); enter_test(); test_regmap();             test_done = 1'b1; end
+  initial begin : random_process           wait (test_index ==  9); enter_test(); test_random();             test_done = 1'b1; end
+  initial begin : adapt_process            wait (test_index == 10); enter_test(); test_adapt();              test_done = 1'b1; end
+  initial begin : tones_process            wait (test_index == 11); enter_test(); test_tones();              test_done = 1'b1; end
+  initial begin : s1_coherent_process      wait (test_index == 12); enter_test(); test_s1_coherent();        test_done = 1'b1; end
+  initial begin : clip_burst_process       wait (test_index == 13); enter_test(); test_clip_burst();         test_done = 1'b1; end
+  initial begin : r7_saturation_process    wait (test_index == 14); enter_test(); test_r7_saturation();      test_done = 1'b1; end
+  initial begin : block_edges_process      wait (test_index == 15); enter_test(); test_block_edges();        test_done = 1'b1; end
+  initial begin : gear_length_process      wait (test_index == 16); enter_test(); test_gear_length();        test_done = 1'b1; end
+  initial begin : reset_converge_process   wait (test_index == 17); enter_test(); test_reset_converge();     test_done = 1'b1; end
+  initial begin : r9_revert_process        wait (test_index == 18); enter_test(); test_r9_revert();          test_done = 1'b1; end
+  initial begin : loop_process             wait (test_index == 19); enter_test(); test_loop("mixed");        test_done = 1'b1; end
+  initial begin : r2_gain_process          wait (test_index == 20); enter_test(); test_loop("r2_gain");      test_done = 1'b1; end
+  initial begin : r8_offset_process        wait (test_index == 21); enter_test(); test_loop("r8_offset");    test_done = 1'b1; end
