@@ -223,7 +223,8 @@ def run_row(row, args):
     if re.search(r"^\S+:\d+:(\d+:)? error:", output, re.M):
         return row, "build error", output
     # a kill is a failure the simulation reported: a check, an assertion or the watchdog
-    if code != 0 and re.search(r"ERROR|\$error|^FAIL|watchdog|[Aa]ssertion", output, re.M):
+    verdicts = re.findall(r"^(PASS|FAIL)", output, re.M)
+    if "FAIL" in verdicts or (code != 0 and re.search(r"ERROR|\$error|watchdog|[Aa]ssertion", output)):
         return row, "killed", output
     return row, "survived", output
 
