@@ -32,27 +32,27 @@ needs an unusual sequence.
      - high
      - B is driven by the lane's own lag product net of its gain part, with
        the sign of the sensitivity D, and freezes when D is small.
-     - to be filled
+     - ``make gate``: K, G and S reach their least-squares values on every default-build case and B wherever D is above its threshold (section 9.2 of the design specification); the B sign cases do not resolve within 2^21 words (known issue). ``chg_error_tb`` checks eB bit for bit. A top-level test with bandwidth mismatch alone is not written yet.
    * - R2
      - Normalized errors without fraction bits give 0 or -1 for a 1% gain
        error, so zero-sum errors ratchet every field one way.
      - high
      - Errors carry EF = C + 4 fraction bits, rounded toward zero and
        saturated.
-     - to be filled
+     - ``r2_gain`` (+1% and -1% on one lane, top level) and the error checks of ``chg_error_tb``.
    * - R3
      - G with C - 2 fraction bits is eight times coarser than S and B and
        leaves a single-tone spur 2.8 to 6.3 dB above the optimum.
      - high
      - G holds the deviation from unity with C + 1 fraction bits.
-     - to be filled
+     - ``make gate`` single-tone case: residual spur at or below the least-squares optimum.
    * - R4
      - A step rule of +1 on the same sign and -1 on a change cycles
        (q 2, 3, 2, 3) and random-walks under noise.
      - high
      - q falls on every sign change and rises only after UP_RUN same signs;
        the tracking gear has a fixed step.
-     - to be filled
+     - ``chg_adapt_tb``: the sign pattern that cycles a +1/-1 rule settles with UP_RUN 3.
    * - R5
      - Commit then enable in one block overwrites the committed bank before
        it runs, and disabling with an engine swap pending lets a half-written
@@ -61,57 +61,57 @@ needs an unusual sequence.
      - Enable is sampled at the block start and travels with the block;
        shadow writes, commits and clamp writes are refused while the engine
        owns the shadow or a swap is pending.
-     - to be filled
+     - ``r5_enable`` and ``r5_disable`` (top level, every build).
    * - R6
      - Tones at fs/16 and fs/8 of equal amplitude at 8 lanes cancel in the
        raw lag sum, so the block qualifies and K and G run to their clamps.
      - high
      - The degenerate test also runs on the mean-removed sums.
-     - to be filled
+     - ``tones``: fs/16 with fs/8 at 8 lanes and DC with fs/16, no update lands.
    * - R7
      - Output saturation counted as clipping freezes adaptation for good when
        the bank itself saturates the output.
      - medium
      - The clip count uses input overrange only.
-     - to be filled
+     - ``r7_saturation``: a saturating bank on a full-scale input adapts away.
    * - R8
      - From reset no block reaches the good bound for many blocks, so any
        revert count below that reverts to the reset bank forever.
      - high
      - A revert is armed only by a good block since the last reset, revert
        or commit.
-     - to be filled
+     - ``r8_offset``: worst-case offsets converge with the default guard settings and no revert.
    * - R9
      - One pair of guard bounds for both gears is either too tight for
        acquisition or blind in tracking.
      - medium
      - Guard bounds are per gear.
-     - to be filled
+     - ``r9_revert``: a revert in each gear with the default bounds, and a revert and an update on one block.
    * - R10
      - The first bandwidth sign rule, R(L-1) - R(L+1), has the wrong sign at
        16 lanes on noise over 0.02 to 0.08 fs, and never freezes on a tone.
      - high
      - Sign and freeze come from D, formed by cross-multiplication.
-     - to be filled
+     - ``make gate`` at 2, 8 and 16 lanes on noise 0.02 to 0.08 and 0 to 0.05 of the full rate; every B update followed the sign of D; B frozen on every single tone.
    * - R11
      - A ratio formed by the leading-one shift is off by a factor in [1, 2)
        and leaves a G term in the bandwidth error.
      - high
      - The bandwidth error is formed by cross-multiplication of normalized
        factors, so its sign is exact.
-     - to be filled
+     - ``make gate`` level sweep (c from 1.04 to 1.93) converges at every level; ``chg_error_tb``.
    * - R12
      - Leakage by (c - nominal) >> LEAK_SHIFT floors, so negative
        coefficients creep up and the common mode drifts.
      - medium
      - Leakage by magnitude, c - sign(c) * (abs(c) >> LEAK_SHIFT).
-     - to be filled
+     - ``chg_adapt_tb``: negative targets held at the smallest step with leakage. A long tracking run checking the common mode is not written yet.
    * - R13
      - Narrowing a clamp while software owns the shadow leaves the banks
        outside the new clamps.
      - medium
      - New clamps take force at the next commit, which saturates the banks.
-     - to be filled
+     - ``r13_clamp`` (clamp narrowed, commit, all banks within the new clamps) and ``make formal`` (clamps over the three banks at every clock, proved at b2w8c14).
    * - S1
      - Noise plus a tone at fs/16 on 8 lanes gives lane powers from 1.0 to
        1.2 with no mismatch, and the degenerate test does not trip, so G
@@ -119,23 +119,24 @@ needs an unusual sequence.
      - high
      - A per-lane alternating-sign sum and the spread of the lane means with
        K added back form a coherent test that freezes the block.
-     - to be filled
+     - ``s1_coherent`` (top level) and the coherent case of ``make gate``: every block frozen.
    * - S2
      - The bandwidth increment sign(eB) * sign(D) raises a B that is too
        high, so the bandwidth loop is positive feedback.
      - high
      - The increment of B is -sign(eB) * sign(D).
-     - to be filled
+     - ``chg_adapt_tb`` (B negated by the sign of D) and ``make gate`` (every B update followed the corrected rule).
    * - S3
      - For flat noise from 0 to 0.373 fs at 8 lanes D is zero, B freezes and
        the residual spur misses the 3-tap optimum by about 5 dB.
      - medium
-     - None yet; listed as a known issue.
-     - to be filled
+     - None yet. A statistic at another lag would be needed; listed as a
+       known issue.
+     - ``make gate`` flat-noise case measures the miss (about 3 dB). Still open and listed as a known issue.
    * - S4
      - Uncommitted software values in the shadow bank go live when
        adaptation is enabled, if updates start from the shadow.
      - medium
      - Updates start from the active bank and write all four fields of every
        lane; enabling discards uncommitted writes.
-     - to be filled
+     - ``block_edges``: a shadow write on the start edge of the first enabled block is replaced by the update computed from the active bank.
