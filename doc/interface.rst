@@ -266,18 +266,18 @@ Bits   Field         Description
 5.8 QUAL (0x024), CLIP_LIMIT (0x028) and GUARD (0x02C), RW
 ----------------------------------------------------------
 
-==========  =======  ================  =====  ===================================
+==========  =======  ===============  =====  ===================================
 Register    Bits     Field            Reset  Use
-==========  =======  ================  =====  ===================================
+==========  =======  ===============  =====  ===================================
 QUAL        5:0      LOW_POWER        4      signed, low power freeze threshold
 QUAL        12:8     DEGEN_SHIFT      6      degenerate test
 QUAL        20:16    COH_SHIFT        4      coherent test on alt sums
 QUAL        28:24    MEAN_SHIFT       2      coherent test on mean spread
-CLIP_LIMIT  24:0     CLIP_LIMIT        16     clipping freeze limit
+CLIP_LIMIT  24:0     CLIP_LIMIT       16     clipping freeze limit
 GUARD       3:0      REVERT_COUNT     4      bad blocks before a revert
 GUARD       12:8     BFREEZE_SHIFT    6      B freeze threshold
 GUARD       31:16    ACQ_UPDATES      64     updates before tracking
-==========  =======  ================  =====  ===================================
+==========  =======  ===============  =====  ===================================
 
 5.9 GEAR_ACQ (0x040) and GEAR_TRK (0x060), RW
 ---------------------------------------------
