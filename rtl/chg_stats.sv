@@ -27,10 +27,16 @@ module chg_stats #(
   localparam int PRODUCT_W = 2 * W;
   localparam int CROSS_TERMS = LANES - 1;
 
-  // Cross products are summed in groups of four, and the groups only in the
-  // snapshot stage, so no stage adds more than five operands.
-  localparam int GROUP_LOG2 = 2;
-  localparam int GROUPS = ((CROSS_TERMS - 1) >> GROUP_LOG2) + 1;
+  // The wide accumulators are split in halves. The carry out of the low half
+  // is added into the high half on the next word, and any carry still pending
+  // after the last word is added in the snapshot copy.
+  localparam int POWER_LOW_W = POWER_W / 2;
+  localparam int POWER_HIGH_W = POWER_W - POWER_LOW_W;
+  localparam int PAIR_LOW_W = PAIR_W / 2;
+  localparam int PAIR_HIGH_W = PAIR_W - PAIR_LOW_W;
+  localparam int CROSS_LOW_W = CROSS_W / 2;
+  localparam int CROSS_HIGH_W = CROSS_W - CROSS_LOW_W;
+  localparam int CROSS_CARRY_W = $clog2(CROSS_TERMS + 1);
 
   typedef logic signed [W-1:0] sample_t;
   typedef logic signed [PRODUCT_W-1:0] product_t;
@@ -135,27 +141,67 @@ module chg_stats #(
   // Accumulate stage
   // ==========================================================================
 
-  logic signed [ MEAN_W-1:0] mean_sum    [ LANES];
-  logic        [POWER_W-1:0] power_sum   [ LANES];
-  logic signed [ PAIR_W-1:0] pair_sum    [ LANES];
-  logic signed [ PAIR_W-1:0] lag_sum     [ LANES];
-  logic signed [ MEAN_W-1:0] alt_sum     [ LANES];
-  logic signed [CROSS_W-1:0] minus_sum   [GROUPS];
-  logic signed [CROSS_W-1:0] plus_sum    [GROUPS];
-  logic signed [CROSS_W-1:0] minus_next  [GROUPS];
-  logic signed [CROSS_W-1:0] plus_next   [GROUPS];
-  logic        [COUNT_W-1:0] clip_sum;
-  logic        [COUNT_W-1:0] sat_sum;
-  logic                      aborted;
-  logic                      window_done;
-  blk_info_t                 window_info;
+  typedef logic [POWER_W-1:0] power_term_t;
+  typedef logic [PAIR_W-1:0] pair_term_t;
+  typedef logic [CROSS_W-1:0] cross_term_t;
 
+  power_term_t                                 power_term      [      LANES];
+  pair_term_t                                  pair_term       [      LANES];
+  pair_term_t                                  lag_term        [      LANES];
+  cross_term_t                                 minus_term      [CROSS_TERMS];
+  cross_term_t                                 plus_term       [CROSS_TERMS];
+  logic signed [                   MEAN_W-1:0] mean_sum        [      LANES];
+  logic signed [                   MEAN_W-1:0] alt_sum         [      LANES];
+  logic        [              POWER_LOW_W-1:0] power_low       [      LANES];
+  logic        [             POWER_HIGH_W-1:0] power_high      [      LANES];
+  logic                                        power_carry     [      LANES];
+  logic        [               PAIR_LOW_W-1:0] pair_low        [      LANES];
+  logic        [              PAIR_HIGH_W-1:0] pair_high       [      LANES];
+  logic                                        pair_carry      [      LANES];
+  logic        [               PAIR_LOW_W-1:0] lag_low         [      LANES];
+  logic        [              PAIR_HIGH_W-1:0] lag_high        [      LANES];
+  logic                                        lag_carry       [      LANES];
+  logic        [              CROSS_LOW_W-1:0] minus_low;
+  logic        [             CROSS_HIGH_W-1:0] minus_high;
+  logic        [            CROSS_CARRY_W-1:0] minus_carry;
+  logic        [              CROSS_LOW_W-1:0] plus_low;
+  logic        [             CROSS_HIGH_W-1:0] plus_high;
+  logic        [            CROSS_CARRY_W-1:0] plus_carry;
+  logic        [CROSS_CARRY_W+CROSS_LOW_W-1:0] minus_low_next;
+  logic        [             CROSS_HIGH_W-1:0] minus_high_next;
+  logic        [CROSS_CARRY_W+CROSS_LOW_W-1:0] plus_low_next;
+  logic        [             CROSS_HIGH_W-1:0] plus_high_next;
+  logic        [                  COUNT_W-1:0] clip_sum;
+  logic        [                  COUNT_W-1:0] sat_sum;
+  logic                                        aborted;
+  logic                                        window_done;
+  blk_info_t                                   window_info;
+
+  // terms at accumulator width
   always_comb begin
-    minus_next = minus_sum;
-    plus_next  = plus_sum;
+    for (int lane = 0; lane < LANES; lane++) begin
+      power_term[lane] = POWER_W'($unsigned(term_power[lane]));
+      pair_term[lane]  = PAIR_W'(term_pair[lane]);
+      lag_term[lane]   = PAIR_W'(term_lag[lane]);
+    end
     for (int term = 0; term < CROSS_TERMS; term++) begin
-      minus_next[term>>GROUP_LOG2] += CROSS_W'(term_minus[term]);
-      plus_next[term>>GROUP_LOG2] += CROSS_W'(term_plus[term]);
+      minus_term[term] = CROSS_W'(term_minus[term]);
+      plus_term[term]  = CROSS_W'(term_plus[term]);
+    end
+  end
+
+  // All cross terms go into one split sum. The low half of each word carries
+  // up to CROSS_TERMS into the high half.
+  always_comb begin
+    minus_low_next  = (CROSS_CARRY_W + CROSS_LOW_W)'(minus_low);
+    plus_low_next   = (CROSS_CARRY_W + CROSS_LOW_W)'(plus_low);
+    minus_high_next = minus_high + CROSS_HIGH_W'(minus_carry);
+    plus_high_next  = plus_high + CROSS_HIGH_W'(plus_carry);
+    for (int term = 0; term < CROSS_TERMS; term++) begin
+      minus_low_next += (CROSS_CARRY_W + CROSS_LOW_W)'(minus_term[term][CROSS_LOW_W-1:0]);
+      plus_low_next += (CROSS_CARRY_W + CROSS_LOW_W)'(plus_term[term][CROSS_LOW_W-1:0]);
+      minus_high_next += minus_term[term][CROSS_W-1:CROSS_LOW_W];
+      plus_high_next += plus_term[term][CROSS_W-1:CROSS_LOW_W];
     end
   end
 
@@ -163,47 +209,74 @@ module chg_stats #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int lane = 0; lane < LANES; lane++) begin
-        mean_sum[lane]  <= '0;
-        power_sum[lane] <= '0;
-        pair_sum[lane]  <= '0;
-        lag_sum[lane]   <= '0;
-        alt_sum[lane]   <= '0;
+        mean_sum[lane]    <= '0;
+        alt_sum[lane]     <= '0;
+        power_low[lane]   <= '0;
+        power_high[lane]  <= '0;
+        power_carry[lane] <= 1'b0;
+        pair_low[lane]    <= '0;
+        pair_high[lane]   <= '0;
+        pair_carry[lane]  <= 1'b0;
+        lag_low[lane]     <= '0;
+        lag_high[lane]    <= '0;
+        lag_carry[lane]   <= 1'b0;
       end
-      for (int group = 0; group < GROUPS; group++) begin
-        minus_sum[group] <= '0;
-        plus_sum[group]  <= '0;
-      end
-      clip_sum <= '0;
-      sat_sum  <= '0;
-      aborted  <= 1'b0;
+      minus_low   <= '0;
+      minus_high  <= '0;
+      minus_carry <= '0;
+      plus_low    <= '0;
+      plus_high   <= '0;
+      plus_carry  <= '0;
+      clip_sum    <= '0;
+      sat_sum     <= '0;
+      aborted     <= 1'b0;
     end else if (window_done) begin
       for (int lane = 0; lane < LANES; lane++) begin
-        mean_sum[lane]  <= '0;
-        power_sum[lane] <= '0;
-        pair_sum[lane]  <= '0;
-        lag_sum[lane]   <= '0;
-        alt_sum[lane]   <= '0;
+        mean_sum[lane]    <= '0;
+        alt_sum[lane]     <= '0;
+        power_low[lane]   <= '0;
+        power_high[lane]  <= '0;
+        power_carry[lane] <= 1'b0;
+        pair_low[lane]    <= '0;
+        pair_high[lane]   <= '0;
+        pair_carry[lane]  <= 1'b0;
+        lag_low[lane]     <= '0;
+        lag_high[lane]    <= '0;
+        lag_carry[lane]   <= 1'b0;
       end
-      for (int group = 0; group < GROUPS; group++) begin
-        minus_sum[group] <= '0;
-        plus_sum[group]  <= '0;
-      end
-      clip_sum <= '0;
-      sat_sum  <= '0;
-      aborted  <= 1'b0;
+      minus_low   <= '0;
+      minus_high  <= '0;
+      minus_carry <= '0;
+      plus_low    <= '0;
+      plus_high   <= '0;
+      plus_carry  <= '0;
+      clip_sum    <= '0;
+      sat_sum     <= '0;
+      aborted     <= 1'b0;
     end else if (term_acc) begin
       for (int lane = 0; lane < LANES; lane++) begin
-        mean_sum[lane]  <= mean_sum[lane] + MEAN_W'(term_y[lane]);
-        power_sum[lane] <= power_sum[lane] + POWER_W'($unsigned(term_power[lane]));
-        pair_sum[lane]  <= pair_sum[lane] + PAIR_W'(term_pair[lane]);
-        lag_sum[lane]   <= lag_sum[lane] + PAIR_W'(term_lag[lane]);
-        alt_sum[lane]   <= alt_sum[lane] + MEAN_W'(term_alt[lane]);
+        mean_sum[lane] <= mean_sum[lane] + MEAN_W'(term_y[lane]);
+        alt_sum[lane] <= alt_sum[lane] + MEAN_W'(term_alt[lane]);
+        {power_carry[lane], power_low[lane]} <= (POWER_LOW_W + 1)'(power_low[lane])
+            + (POWER_LOW_W + 1)'(power_term[lane][POWER_LOW_W-1:0]);
+        power_high[lane] <= power_high[lane] + power_term[lane][POWER_W-1:POWER_LOW_W]
+            + POWER_HIGH_W'(power_carry[lane]);
+        {pair_carry[lane], pair_low[lane]} <= (PAIR_LOW_W + 1)'(pair_low[lane])
+            + (PAIR_LOW_W + 1)'(pair_term[lane][PAIR_LOW_W-1:0]);
+        pair_high[lane] <= pair_high[lane] + pair_term[lane][PAIR_W-1:PAIR_LOW_W]
+            + PAIR_HIGH_W'(pair_carry[lane]);
+        {lag_carry[lane], lag_low[lane]} <= (PAIR_LOW_W + 1)'(lag_low[lane])
+            + (PAIR_LOW_W + 1)'(lag_term[lane][PAIR_LOW_W-1:0]);
+        lag_high[lane] <= lag_high[lane] + lag_term[lane][PAIR_W-1:PAIR_LOW_W]
+            + PAIR_HIGH_W'(lag_carry[lane]);
       end
-      minus_sum <= minus_next;
-      plus_sum  <= plus_next;
-      clip_sum  <= clip_sum + COUNT_W'(term_clip);
-      sat_sum   <= sat_sum + COUNT_W'(term_sat);
-      aborted   <= aborted || term_abort;
+      {minus_carry, minus_low} <= minus_low_next;
+      {plus_carry, plus_low}   <= plus_low_next;
+      minus_high               <= minus_high_next;
+      plus_high                <= plus_high_next;
+      clip_sum                 <= clip_sum + COUNT_W'(term_clip);
+      sat_sum                  <= sat_sum + COUNT_W'(term_sat);
+      aborted                  <= aborted || term_abort;
     end
   end
 
@@ -224,16 +297,22 @@ module chg_stats #(
   // Snapshot
   // ==========================================================================
 
-  logic signed [CROSS_W-1:0] minus_total;
-  logic signed [CROSS_W-1:0] plus_total;
+  // Each split sum is joined with its last carry, an increment of the high
+  // half, so the snapshot edge stays at the end of T+3.
+  logic [POWER_W-1:0] power_total[LANES];
+  logic [PAIR_W-1:0] pair_total[LANES];
+  logic [PAIR_W-1:0] lag_total[LANES];
+  logic [CROSS_W-1:0] minus_total;
+  logic [CROSS_W-1:0] plus_total;
 
   always_comb begin
-    minus_total = '0;
-    plus_total  = '0;
-    for (int group = 0; group < GROUPS; group++) begin
-      minus_total += minus_sum[group];
-      plus_total += plus_sum[group];
+    for (int lane = 0; lane < LANES; lane++) begin
+      power_total[lane] = {power_high[lane] + POWER_HIGH_W'(power_carry[lane]), power_low[lane]};
+      pair_total[lane]  = {pair_high[lane] + PAIR_HIGH_W'(pair_carry[lane]), pair_low[lane]};
+      lag_total[lane]   = {lag_high[lane] + PAIR_HIGH_W'(lag_carry[lane]), lag_low[lane]};
     end
+    minus_total = {minus_high + CROSS_HIGH_W'(minus_carry), minus_low};
+    plus_total  = {plus_high + CROSS_HIGH_W'(plus_carry), plus_low};
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -245,9 +324,9 @@ module chg_stats #(
       if (window_done) begin
         for (int lane = 0; lane < LANES; lane++) begin
           snap.mean[lane]  <= mean_sum[lane];
-          snap.power[lane] <= power_sum[lane];
-          snap.pair[lane]  <= pair_sum[lane];
-          snap.lag[lane]   <= lag_sum[lane];
+          snap.power[lane] <= power_total[lane];
+          snap.pair[lane]  <= pair_total[lane];
+          snap.lag[lane]   <= lag_total[lane];
           snap.alt[lane]   <= alt_sum[lane];
         end
         snap.cross_minus <= minus_total;
@@ -310,34 +389,84 @@ module chg_stats #(
     logic signed [CHECK_W-1:0] power_wide;
     logic signed [CHECK_W-1:0] pair_wide;
     logic signed [CHECK_W-1:0] lag_wide;
-    logic signed [CHECK_W-1:0] minus_wide [GROUPS];
-    logic signed [CHECK_W-1:0] plus_wide  [GROUPS];
+    logic signed [CHECK_W-1:0] minus_wide;
+    logic signed [CHECK_W-1:0] plus_wide;
     check_fit   = 1'b1;
     check_clear = (clip_sum == '0) && (sat_sum == '0) && !aborted;
     for (int lane = 0; lane < LANES; lane++) begin
       term_wide  = CHECK_W'(term_y[lane]);
       mean_wide  = CHECK_W'(mean_sum[lane]) + term_wide;
       alt_wide   = CHECK_W'(alt_sum[lane]) + CHECK_W'(term_alt[lane]);
-      power_wide = CHECK_W'(power_sum[lane]) + CHECK_W'(term_power[lane]);
-      pair_wide  = CHECK_W'(pair_sum[lane]) + CHECK_W'(term_pair[lane]);
-      lag_wide   = CHECK_W'(lag_sum[lane]) + CHECK_W'(term_lag[lane]);
+      power_wide = CHECK_W'(power_total[lane]) + CHECK_W'(term_power[lane]);
+      pair_wide  = CHECK_W'($signed(pair_total[lane])) + CHECK_W'(term_pair[lane]);
+      lag_wide   = CHECK_W'($signed(lag_total[lane])) + CHECK_W'(term_lag[lane]);
       check_fit &= fits(mean_wide, MEAN_W) && fits(alt_wide, MEAN_W);
       check_fit &= fits(power_wide, POWER_W + 1) && !power_wide[CHECK_W-1];
       check_fit &= fits(pair_wide, PAIR_W) && fits(lag_wide, PAIR_W);
-      check_clear &= (mean_sum[lane] == '0) && (power_sum[lane] == '0) && (alt_sum[lane] == '0);
-      check_clear &= (pair_sum[lane] == '0) && (lag_sum[lane] == '0);
+      check_clear &= (mean_sum[lane] == '0) && (alt_sum[lane] == '0);
+      check_clear &= (power_low[lane] == '0) && (power_high[lane] == '0) && !power_carry[lane];
+      check_clear &= (pair_low[lane] == '0) && (pair_high[lane] == '0) && !pair_carry[lane];
+      check_clear &= (lag_low[lane] == '0) && (lag_high[lane] == '0) && !lag_carry[lane];
     end
-    for (int group = 0; group < GROUPS; group++) begin
-      minus_wide[group] = CHECK_W'(minus_sum[group]);
-      plus_wide[group]  = CHECK_W'(plus_sum[group]);
-      check_clear &= (minus_sum[group] == '0) && (plus_sum[group] == '0);
-    end
+    minus_wide = CHECK_W'($signed(minus_total));
+    plus_wide  = CHECK_W'($signed(plus_total));
     for (int term = 0; term < CROSS_TERMS; term++) begin
-      minus_wide[term>>GROUP_LOG2] += CHECK_W'(term_minus[term]);
-      plus_wide[term>>GROUP_LOG2] += CHECK_W'(term_plus[term]);
+      minus_wide += CHECK_W'(term_minus[term]);
+      plus_wide += CHECK_W'(term_plus[term]);
     end
-    for (int group = 0; group < GROUPS; group++) begin
-      check_fit &= fits(minus_wide[group], CROSS_W) && fits(plus_wide[group], CROSS_W);
+    check_fit &= fits(minus_wide, CROSS_W) && fits(plus_wide, CROSS_W);
+    check_clear &= (minus_low == '0) && (minus_high == '0) && (minus_carry == '0);
+    check_clear &= (plus_low == '0) && (plus_high == '0) && (plus_carry == '0);
+  end
+
+  // single-adder references of the split sums
+  logic [POWER_W-1:0] power_check     [LANES];
+  logic [ PAIR_W-1:0] pair_check      [LANES];
+  logic [ PAIR_W-1:0] lag_check       [LANES];
+  logic [CROSS_W-1:0] minus_check;
+  logic [CROSS_W-1:0] plus_check;
+  logic [CROSS_W-1:0] minus_check_add;
+  logic [CROSS_W-1:0] plus_check_add;
+  logic               check_split;
+
+  always_comb begin
+    minus_check_add = '0;
+    plus_check_add  = '0;
+    for (int term = 0; term < CROSS_TERMS; term++) begin
+      minus_check_add += minus_term[term];
+      plus_check_add += plus_term[term];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      power_check <= '{default: '0};
+      pair_check  <= '{default: '0};
+      lag_check   <= '{default: '0};
+      minus_check <= '0;
+      plus_check  <= '0;
+    end else if (window_done) begin
+      power_check <= '{default: '0};
+      pair_check  <= '{default: '0};
+      lag_check   <= '{default: '0};
+      minus_check <= '0;
+      plus_check  <= '0;
+    end else if (term_acc) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        power_check[lane] <= power_check[lane] + power_term[lane];
+        pair_check[lane]  <= pair_check[lane] + pair_term[lane];
+        lag_check[lane]   <= lag_check[lane] + lag_term[lane];
+      end
+      minus_check <= minus_check + minus_check_add;
+      plus_check  <= plus_check + plus_check_add;
+    end
+  end
+
+  always_comb begin
+    check_split = (minus_total == minus_check) && (plus_total == plus_check);
+    for (int lane = 0; lane < LANES; lane++) begin
+      check_split &= (power_total[lane] == power_check[lane]);
+      check_split &= (pair_total[lane] == pair_check[lane]) && (lag_total[lane] == lag_check[lane]);
     end
   end
 
@@ -348,6 +477,10 @@ module chg_stats #(
   a_no_overflow :
   assert property (term_acc |-> check_fit)
   else $error("chg_stats: accumulator overflow");
+
+  a_split_sums :
+  assert property (check_split)
+  else $error("chg_stats: split accumulator differs from its reference");
 
   a_snapshot_after_window :
   assert property (snap_valid |-> $past(out.acc, 4) && !$past(out.acc, 3))
