@@ -769,13 +769,20 @@ module chg_error #(
     else $error("chg_error: normalizer out of step with the schedule");
 
     norm_value_t difference;
+    norm_value_t difference_q;
+    norm_value_t difference_qq;
 
     assign difference = norm_minuend[index] - norm_subtrahend[index];
 
+    // The second simulator mishandles $past inside a generate loop, so the
+    // check keeps its own two-stage copy.
+    always_ff @(posedge clk) begin
+      difference_q  <= difference;
+      difference_qq <= difference_q;
+    end
+
     a_norm_input :
-    assert property (@(posedge clk) disable iff (check_off) pass2_f7 |-> norm_value[index] == $past(
-        difference, 2
-    ))
+    assert property (@(posedge clk) disable iff (check_off) pass2_f7 |-> norm_value[index] == difference_qq)
     else $error("chg_error: split difference of a normalizer input is wrong");
   end
 
@@ -856,15 +863,21 @@ module chg_error #(
 
   for (genvar index = 0; index < ERRORS; index++) begin : g_error_check
     logic signed [DIFF_W:0] difference;
+    logic signed [DIFF_W:0] difference_q;
+    logic signed [DIFF_W:0] difference_qq;
 
     assign difference = (DIFF_W + 1)'(error_minuend[index])
         - (DIFF_W + 1)'(error_subtrahend[index]);
 
+    // registered copy in place of $past, as for the normalizer inputs
+    always_ff @(posedge clk) begin
+      difference_q  <= difference;
+      difference_qq <= difference_q;
+    end
+
     a_error_value :
     assert property (@(posedge clk) disable iff (check_off) pass2_err |-> error_value[index]
-        == toward_zero(
-        $past(difference, 2)
-    ))
+        == toward_zero(difference_qq))
     else $error("chg_error: split truncation of an error is wrong");
   end
 
