@@ -19,7 +19,7 @@ JOBS         ?= 4
 BUILDS       := default b2w8c14 b4w14c20 b16w14c20 b16w8c14 b2w14c20
 cfg_of        = CFG_$(if $(filter default,$(1)),DEFAULT,$(shell echo $(1) | tr a-z A-Z))
 
-.PHONY: all ci lint test elab synth formal gate misadjust mutants clean model-test unit-test top-test verilator-test
+.PHONY: all ci lint test elab synth formal gate targets misadjust mutants clean model-test unit-test top-test verilator-test
 
 all: lint test elab
 
@@ -97,6 +97,15 @@ gate: $(PYLIB)/.installed
 	@mkdir -p $(BUILD_DIR)/gate
 	$(PYTHON_ENV) python3 dv/convmodel/gate.py --build-dir $(BUILD_DIR)/gate --gears reset \
 	  --json $(BUILD_DIR)/gate/results.json
+
+# customer targets on the RTL
+TARGETS_DIR  ?= $(BUILD_DIR)/targets
+
+targets: $(PYLIB)/.installed
+	@mkdir -p $(TARGETS_DIR)
+	$(PYTHON_ENV) python3 dv/convmodel/rtl_targets.py --build-dir $(TARGETS_DIR) --jobs 3 \
+	  --json $(TARGETS_DIR)/results.json \
+	  --sim-command '$(call sim_run,$(TB_LIST),$(MODEL_SRC),tb,{seed},$(call sim_define,CHG_BUILD={cfg}) +test=measure +seed_name={seed_name} +stim_file={stim_file} +out_file={out_file} +words={words})'
 
 misadjust: $(PYLIB)/.installed
 	@mkdir -p $(BUILD_DIR)/misadjust

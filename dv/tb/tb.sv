@@ -805,6 +805,7 @@ module tb #(
     track_blocks();
     track_reference();
     track_fit();
+    record_output();
 
     step_model();
     if (chg_model_swap_done(model) != 0) block_check_edge = edge_count + 1 + SWAP_SETTLE;
@@ -896,6 +897,23 @@ module tb #(
     for (int m = 0; m < L; m++) begin
       fit.add(m, real'(out_sample(m)), ideal_x[index][m], ideal_d[index][m]);
     end
+  endfunction
+
+  // ==========================================================================
+  // Output record
+  // ==========================================================================
+
+  int     record_fd;
+  longint record_left;
+
+  function automatic void record_output();
+    if (record_fd == 0 || record_left == 0 || s_tvalid !== 1'b1) return;
+    for (int m = 0; m < L; m++) begin
+      if (m > 0) $fwrite(record_fd, " ");
+      $fwrite(record_fd, "%0d", out_sample(m));
+    end
+    $fwrite(record_fd, "\n");
+    record_left--;
   endfunction
 
   // ==========================================================================

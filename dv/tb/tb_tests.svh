@@ -2395,6 +2395,53 @@
   endtask
 
   // ==========================================================================
+  // measure
+  // ==========================================================================
+
+  // The lane file is attached only once the enable write has completed, with
+  // idle words before it, so line i of the output record is the correction of
+  // file word i (modulo the file length, as the file rewinds).
+  task automatic test_measure();
+    longint  count;
+    string   stim_file;
+    string   out_file;
+    adc_file file_source;
+    count = 1 << 16;
+    void'($value$plusargs("words=%d", count));
+    if (!$value$plusargs("stim_file=%s", stim_file) ||
+        !$value$plusargs("out_file=%s", out_file)) begin
+      report("measure: +stim_file= and +out_file= are required");
+      return;
+    end
+
+    // reset gears, sign mode
+    directed = new(L, W);
+    adc_src  = directed;
+    wait_out_of_reset();
+    expect_write(ADDR_CTRL, CTRL_ENABLE, 1'b0);
+
+    // replay and record
+    file_source = new(L, W, stim_file);
+    if (source_errors != 0) return;
+    record_fd = $fopen(out_file, "w");
+    if (record_fd == 0) begin
+      report($sformatf("measure: cannot write %s", out_file));
+      return;
+    end
+    record_left = count;
+    if (watchdog_limit < edge_count + count + 100_000) watchdog_limit = edge_count + count + 100_000;
+    directed.after = file_source;
+    while (record_left > 0 && source_errors == 0) @(negedge clk);
+    directed.after = null;
+    $fclose(record_fd);
+    record_fd = 0;
+
+    require(record_left == 0, $sformatf("%0d of %0d output words recorded", count - record_left,
+                                        count));
+    $display("measure: %0d words of %s recorded in %s", count - record_left, stim_file, out_file);
+  endtask
+
+  // ==========================================================================
   // Dispatch
   // ==========================================================================
 
@@ -2429,6 +2476,7 @@
       "loop":           return 19;
       "r2_gain":        return 20;
       "r8_offset":      return 21;
+      "measure":        return 22;
       default:          return -1;
     endcase
   endfunction
@@ -2468,3 +2516,4 @@
   initial begin : loop_process             wait (test_index == 19); enter_test(); test_loop("mixed");        test_done = 1'b1; end
   initial begin : r2_gain_process          wait (test_index == 20); enter_test(); test_loop("r2_gain");      test_done = 1'b1; end
   initial begin : r8_offset_process        wait (test_index == 21); enter_test(); test_loop("r8_offset");    test_done = 1'b1; end
+  initial begin : measure_process          wait (test_index == 22); enter_test(); test_measure();            test_done = 1'b1; end
