@@ -559,6 +559,24 @@ residual spur is 1.3 to 2.2 dB above the optimum, rising with the input level
 shifted by C - 18 and miss the optimum by 12 to 31 dB. The targets apply to
 the default build only.
 
+9.3 Targets on the RTL
+----------------------
+
+The same three default-build cases were replayed through the RTL from reset
+(``make targets``), 3 x 2^20 words each, with the C model checking every
+word. The figures are given below with the customer's targets.
+
+=================  ========================  ==========================  =======
+Case               Residual vs optimum       Other figure                Targets
+=================  ========================  ==========================  =======
+noise 0.02-0.08    1.05 dB above             31.2 dB reduction,          met
+                                             settled in 0.44M samples
+noise 0-0.05       0.07 dB below             settled in 0.38M samples    met
+tone               12.3 dB below             settled in 1.44M samples    met
+=================  ========================  ==========================  =======
+
+The RTL reproduces the C-model figures of section 9.2 to within 0.1 dB.
+
 10. Known limitations
 =====================
 
