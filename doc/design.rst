@@ -355,6 +355,15 @@ The guard metric is the sum over the lanes of abs(e_k) + abs(e_g) + abs(e_s)
 6. Adaptation
 =============
 
+Each coefficient carries its own step, following the multiple step-size
+variable-step LMS of "Novel receiver architectures for mobile
+communications" (W. P. Ang), sections 2.5.4 and 3.2.2, with the step moved
+by sign changes and runs of the error rather than by products of errors.
+Every increment is a single power of two, as in the dichotomous coordinate
+descent iterations of the reference on low-complexity equalizer tap
+computation (section 5.3.3 "Computation of DFE taps" and its Table 5.3), so
+an update is a shift and an add.
+
 6.1 Direction of each update
 ----------------------------
 
