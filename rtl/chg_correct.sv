@@ -36,33 +36,6 @@ module chg_correct #(
   assign swap_point = win.blk_start;
 
   // ==========================================================================
-  // Lane filters
-  // ==========================================================================
-
-  // full-rate order: previous word's last lane, the word, next word's lane 0
-  logic [LANES+1:0][W-1:0] samples;
-  logic [LANES-1:0][W-1:0] lane_y;
-  logic [LANES-1:0]        lane_sat;
-
-  assign samples = {win.next, win.cur, win.prev};
-
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-    chg_lane_fir #(
-        .CFG   (CFG),
-        .coef_t(chg_coef_t)
-    ) u_fir (
-        .clk   (clk),
-        .rst_n (rst_n),
-        .x_prev(samples[lane]),
-        .x_cur (samples[lane+1]),
-        .x_next(samples[lane+2]),
-        .coef  (active[lane]),
-        .y     (lane_y[lane]),
-        .sat   (lane_sat[lane])
-    );
-  end
-
-  // ==========================================================================
   // Tags alongside the filters
   // ==========================================================================
 
@@ -86,17 +59,45 @@ module chg_correct #(
   assign tag_d7        = tag_pipe[TAG_STAGES-1];
 
   // ==========================================================================
+  // Lane filters
+  // ==========================================================================
+
+  // full-rate order: previous word's last lane, the word, next word's lane 0
+  logic [LANES+1:0][W-1:0] samples;
+  logic [LANES-1:0][W-1:0] lane_y;
+  logic [LANES-1:0]        lane_sat;
+
+  assign samples = {win.next, win.cur, win.prev};
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    chg_lane_fir #(
+        .CFG   (CFG),
+        .coef_t(chg_coef_t)
+    ) u_fir (
+        .clk   (clk),
+        .rst_n (rst_n),
+        .x_prev(samples[lane]),
+        .x_cur (samples[lane+1]),
+        .x_next(samples[lane+2]),
+        .coef  (active[lane]),
+        .valid (tag_pipe[TAG_STAGES-2].valid),
+        .y     (lane_y[lane]),
+        .sat   (lane_sat[lane])
+    );
+  end
+
+  // ==========================================================================
   // D7 output
   // ==========================================================================
 
-  // The lane filters carry no valid bit, so an invalid word is cleared here
-  // behind their D7 flops. Its overrange bits were already cleared at D0.
+  // The lane filters clear an invalid word at their D7 flops, and its
+  // overrange bits were already cleared at D0.
   assign out.valid     = tag_d7.valid;
   assign out.blk_start = tag_d7.blk_start;
   assign out.acc       = tag_d7.acc;
   assign out.ovr       = tag_d7.ovr;
-  assign out.sat       = tag_d7.valid ? lane_sat : '0;
-  assign out.y         = tag_d7.valid ? lane_y : '0;
+  assign out.sat       = lane_sat;
+  assign out.y         = lane_y;
 
   // ==========================================================================
   // Assertions

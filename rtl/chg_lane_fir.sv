@@ -12,6 +12,7 @@ module chg_lane_fir #(
     input  logic  [CFG.width-1:0] x_cur,
     input  logic  [CFG.width-1:0] x_next,
     input  coef_t                 coef,    // active bank, used at D3 only
+    input  logic                  valid,   // D6 word valid, clears an invalid word
     output logic  [CFG.width-1:0] y,       // D7
     output logic                  sat      // D7
 );
@@ -154,8 +155,8 @@ module chg_lane_fir #(
       y   <= '0;
       sat <= 1'b0;
     end else begin
-      y   <= y_d6;
-      sat <= sat_d6;
+      y   <= valid ? y_d6 : '0;
+      sat <= valid && sat_d6;
     end
   end
 
@@ -180,14 +181,17 @@ module chg_lane_fir #(
   logic signed [ACC_W-1:0] check_acc_d6;
   logic signed [ACC_W-1:0] check_acc_d7;
   logic signed [  ACC_W:0] check_error;
+  logic                    check_valid_d7;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      check_acc_d6 <= '0;
-      check_acc_d7 <= '0;
+      check_acc_d6   <= '0;
+      check_acc_d7   <= '0;
+      check_valid_d7 <= 1'b0;
     end else begin
-      check_acc_d6 <= acc_d5;
-      check_acc_d7 <= check_acc_d6;
+      check_acc_d6   <= acc_d5;
+      check_acc_d7   <= check_acc_d6;
+      check_valid_d7 <= valid;
     end
   end
 
@@ -201,12 +205,16 @@ module chg_lane_fir #(
   assert property (sat |-> (check_acc_d7 < 0) == (signed'(y) == Y_MIN))
   else $error("chg_lane_fir: saturated to the wrong limit");
 
+  a_invalid_cleared :
+  assert property (!check_valid_d7 |-> y == '0 && !sat)
+  else $error("chg_lane_fir: invalid word not cleared");
+
   a_rounding_error :
-  assert property (!sat |-> check_error <= HALF && check_error >= -HALF)
+  assert property (check_valid_d7 && !sat |-> check_error <= HALF && check_error >= -HALF)
   else $error("chg_lane_fir: rounding error above one half");
 
   a_tie_to_even :
-  assert property (!sat && (check_error == HALF || check_error == -HALF) |-> !y[0])
+  assert property (check_valid_d7 && !sat && (check_error == HALF || check_error == -HALF) |-> !y[0])
   else $error("chg_lane_fir: tie not rounded to even");
 `endif
 
