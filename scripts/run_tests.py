@@ -93,18 +93,25 @@ def run_one(test, args, verilator_bins):
     with open(os.path.join(work, "output.txt"), "w") as handle:
         handle.write(command + "\n" + output)
     verdict_lines = [line for line in output.splitlines() if line.startswith(("PASS", "FAIL"))]
-    passed = code == 0 and any(line.startswith("PASS") for line in verdict_lines) \
+    # an assertion or check reported by the simulator fails the test whatever its verdict line says
+    reported = [line for line in output.splitlines() if line.startswith(("ERROR", "%Error"))]
+    passed = code == 0 and not reported and any(line.startswith("PASS") for line in verdict_lines) \
         and not any(line.startswith("FAIL") for line in verdict_lines)
-    return {"name": name, "passed": passed, "code": code,
-            "verdict": verdict_lines[-1] if verdict_lines else "no verdict line"}
+    verdict = verdict_lines[-1] if verdict_lines else "no verdict line"
+    if reported and code == 0:
+        verdict = reported[0]
+    return {"name": name, "passed": passed, "code": code, "verdict": verdict}
 
 
 def build_one_verilator(build, args):
     root = os.getcwd()
     folder = os.path.abspath(os.path.join(args.out, "verilator", build))
     os.makedirs(folder, exist_ok=True)
+    # The tests are inlined into one coroutine of some 10^5 lines, which the
+    # C++ compiler takes up to two hours to optimize, so it is built at -O0.
     command = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-               "--x-assign", "unique", "--x-initial", "unique", "-j", "4",
+               "--x-assign", "unique", "--x-initial", "unique", "-j", "2",
+               "-MAKEFLAGS", "OPT_FAST=-O0",
                "-Mdir", folder, "-o", "tb_sim", f"+define+CHG_BUILD={cfg_of(build)}",
                "-Irtl", "-Idv/tb", "-f", "dv/tb/tb.f", os.path.join(root, "dv/model/chg_model.c"),
                "-CFLAGS", f"-I{root}/include -I{root}/dv/model", "--top-module", "tb"]
@@ -119,8 +126,7 @@ def build_one_verilator(build, args):
 
 
 def build_verilator(builds, args):
-    with concurrent.futures.ThreadPoolExecutor(max_workers=2) as pool:
-        return dict(pool.map(lambda build: build_one_verilator(build, args), sorted(builds)))
+    return dict(build_one_verilator(build, args) for build in sorted(builds))
 
 
 def main():
