@@ -200,16 +200,21 @@ The widths hold full scale at N = 2^24, so the sums cannot overflow.
 4.2 Snapshot
 ------------
 
-The multiply and the accumulate are separate pipeline stages. Once the last
-product of a window has been accumulated, on the next clock every
-accumulator is copied to the snapshot and cleared, and ``snap_valid`` pulses.
+The multiply and the accumulate are separate pipeline stages. The cross
+products of a word are first added in groups of up to four in a stage of
+their own, so each cross accumulator takes at most four group sums per word
+and runs one clock behind the lane accumulators. Once the last group sums of
+a window have been accumulated, on the next clock every accumulator is
+copied to the snapshot and cleared, and ``snap_valid`` pulses.
 The snapshot also records the block's enable and n as sampled at its block
 start. It stays unchanged until the next window ends. Let T be the cycle in
 which the last window word is on the stream output. The word after it is
 there in T+1, the products of the last word are registered at the end of
-T+1 and accumulated at the end of T+2, and the snapshot is loaded at the end
-of T+3. ``snap_valid`` is high in cycle T+4, the first cycle in which the new
-snapshot is visible.
+T+1, the lane sums and the cross group sums are formed at the end of T+2,
+the cross sums are accumulated at the end of T+3, and the snapshot is loaded
+at the end of T+4. ``snap_valid`` is high in cycle T+5, the first cycle in
+which the new snapshot is visible. The delay is the same for every build
+(``SNAP_DELAY`` = 5 in ``chg_pkg``).
 
 5. Per-block processing
 =======================
@@ -224,11 +229,11 @@ adaptation engine writes each lane of the shadow bank, if the block
 qualified, and signals done after the last lane, once per block whether or
 not it qualified. The guard then decides. The settings (QUAL, GUARD, the
 gears, MAGNITUDE and the clamps in force) are read during the sequence, so a
-write that acts by the end of cycle T+4 applies to the block.
+write that acts by the end of cycle T+5 applies to the block.
 The sequence has a fixed length for each build. With ``snap_valid`` high in
-cycle T+4, the guard's decision is issued in cycle T+4+SEQ_LEN, where
-SEQ_LEN = 2*LANES + 32. ``seq_busy`` is high from cycle T+5 to cycle
-T+4+SEQ_LEN inclusive. The decision takes effect at the end of its cycle: the
+cycle T+5, the guard's decision is issued in cycle T+5+SEQ_LEN, where
+SEQ_LEN = 2*LANES + 32. ``seq_busy`` is high from cycle T+6 to cycle
+T+5+SEQ_LEN inclusive. The decision takes effect at the end of its cycle: the
 last-good copy, the revert, the swap request, the gear change and the
 interrupt causes are all visible in the next cycle. Units that finish early
 wait for the fixed decision cycle. The next block start is issued at D0 no

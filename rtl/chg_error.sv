@@ -17,8 +17,8 @@ module chg_error #(
   input  chg_pkg::qual_cfg_t qual,
   output verdict_t           verdict,
   output err_t               err,
-  output logic               busy,        // seq_busy: cycles T+5 to T+4+SEQ_LEN
-  output logic               decide       // pulse in cycle T+4+SEQ_LEN, the guard's decision cycle
+  output logic               busy,        // seq_busy: the SEQ_LEN cycles after snap_valid
+  output logic               decide       // pulse in the last busy cycle, the guard's decision cycle
 );
 
   // ==========================================================================
@@ -72,7 +72,7 @@ module chg_error #(
   typedef logic [AMOUNT_W-1:0] norm_amount_t;
 
   // ==========================================================================
-  // Schedule (sequence steps, step 0 is cycle T+5)
+  // Schedule (sequence steps, step 0 is the cycle after snap_valid)
   // ==========================================================================
 
   // Pass 1 issues lanes at steps 0 to LANES-1 and pass 2 at PASS2_STEP on.

@@ -48,7 +48,7 @@ package chg_pkg;
   localparam int NUM_FIELDS     = 4;
   localparam int NUM_REASONS    = 6;
   localparam int NUM_CAUSES     = 9;
-  localparam int SNAP_DELAY     = 4;
+  localparam int SNAP_DELAY     = 5;
   localparam int SEQ_EXTRA      = 32;
 
   // coefficient fields, in bank order

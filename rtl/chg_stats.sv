@@ -27,6 +27,12 @@ module chg_stats #(
   localparam int PRODUCT_W = 2 * W;
   localparam int CROSS_TERMS = LANES - 1;
 
+  // The cross products are added in groups a stage ahead of the accumulator,
+  // so the accumulate stage adds at most four group sums at 16 lanes.
+  localparam int CROSS_GROUP = 4;
+  localparam int CROSS_NODES = (CROSS_TERMS + CROSS_GROUP - 1) / CROSS_GROUP;
+  localparam int NODE_W = PRODUCT_W + $clog2(CROSS_GROUP);
+
   // The wide accumulators are split in halves. The carry out of the low half
   // is added into the high half on the next word, and any carry still pending
   // after the last word is added in the snapshot copy.
@@ -36,11 +42,12 @@ module chg_stats #(
   localparam int PAIR_HIGH_W = PAIR_W - PAIR_LOW_W;
   localparam int CROSS_LOW_W = CROSS_W / 2;
   localparam int CROSS_HIGH_W = CROSS_W - CROSS_LOW_W;
-  localparam int CROSS_CARRY_W = $clog2(CROSS_TERMS + 1);
+  localparam int CROSS_CARRY_W = $clog2(CROSS_NODES + 1);
 
   typedef logic signed [W-1:0] sample_t;
   typedef logic signed [PRODUCT_W-1:0] product_t;
   typedef logic signed [W:0] alt_t;
+  typedef logic signed [NODE_W-1:0] node_t;
 
   // ==========================================================================
   // Word k held beside word k+1
@@ -138,6 +145,54 @@ module chg_stats #(
   end
 
   // ==========================================================================
+  // Cross-sum tree
+  // ==========================================================================
+
+  product_t minus_padded   [CROSS_NODES*CROSS_GROUP];
+  product_t plus_padded    [CROSS_NODES*CROSS_GROUP];
+  node_t    node_minus_next[CROSS_NODES];
+  node_t    node_plus_next [CROSS_NODES];
+  node_t    node_minus     [CROSS_NODES];
+  node_t    node_plus      [CROSS_NODES];
+  logic     node_acc;
+  logic     node_last;
+
+  always_comb begin
+    minus_padded = '{default: '0};
+    plus_padded  = '{default: '0};
+    for (int term = 0; term < CROSS_TERMS; term++) begin
+      minus_padded[term] = term_minus[term];
+      plus_padded[term]  = term_plus[term];
+    end
+  end
+
+  always_comb begin
+    for (int node = 0; node < CROSS_NODES; node++) begin
+      node_minus_next[node] = '0;
+      node_plus_next[node]  = '0;
+      for (int slot = 0; slot < CROSS_GROUP; slot++) begin
+        node_minus_next[node] += NODE_W'(minus_padded[node*CROSS_GROUP+slot]);
+        node_plus_next[node] += NODE_W'(plus_padded[node*CROSS_GROUP+slot]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    node_minus <= node_minus_next;
+    node_plus  <= node_plus_next;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      node_acc  <= 1'b0;
+      node_last <= 1'b0;
+    end else begin
+      node_acc  <= term_acc;
+      node_last <= term_last;
+    end
+  end
+
+  // ==========================================================================
   // Accumulate stage
   // ==========================================================================
 
@@ -148,8 +203,8 @@ module chg_stats #(
   power_term_t                                 power_term      [      LANES];
   pair_term_t                                  pair_term       [      LANES];
   pair_term_t                                  lag_term        [      LANES];
-  cross_term_t                                 minus_term      [CROSS_TERMS];
-  cross_term_t                                 plus_term       [CROSS_TERMS];
+  cross_term_t                                 minus_term      [CROSS_NODES];
+  cross_term_t                                 plus_term       [CROSS_NODES];
   logic signed [                   MEAN_W-1:0] mean_sum        [      LANES];
   logic signed [                   MEAN_W-1:0] alt_sum         [      LANES];
   logic        [              POWER_LOW_W-1:0] power_low       [      LANES];
@@ -184,24 +239,24 @@ module chg_stats #(
       pair_term[lane]  = PAIR_W'(term_pair[lane]);
       lag_term[lane]   = PAIR_W'(term_lag[lane]);
     end
-    for (int term = 0; term < CROSS_TERMS; term++) begin
-      minus_term[term] = CROSS_W'(term_minus[term]);
-      plus_term[term]  = CROSS_W'(term_plus[term]);
+    for (int node = 0; node < CROSS_NODES; node++) begin
+      minus_term[node] = CROSS_W'(node_minus[node]);
+      plus_term[node]  = CROSS_W'(node_plus[node]);
     end
   end
 
-  // All cross terms go into one split sum. The low half of each word carries
-  // up to CROSS_TERMS into the high half.
+  // The group sums of a word go into one split sum. The low half carries up
+  // to CROSS_NODES into the high half.
   always_comb begin
     minus_low_next  = (CROSS_CARRY_W + CROSS_LOW_W)'(minus_low);
     plus_low_next   = (CROSS_CARRY_W + CROSS_LOW_W)'(plus_low);
     minus_high_next = minus_high + CROSS_HIGH_W'(minus_carry);
     plus_high_next  = plus_high + CROSS_HIGH_W'(plus_carry);
-    for (int term = 0; term < CROSS_TERMS; term++) begin
-      minus_low_next += (CROSS_CARRY_W + CROSS_LOW_W)'(minus_term[term][CROSS_LOW_W-1:0]);
-      plus_low_next += (CROSS_CARRY_W + CROSS_LOW_W)'(plus_term[term][CROSS_LOW_W-1:0]);
-      minus_high_next += minus_term[term][CROSS_W-1:CROSS_LOW_W];
-      plus_high_next += plus_term[term][CROSS_W-1:CROSS_LOW_W];
+    for (int node = 0; node < CROSS_NODES; node++) begin
+      minus_low_next += (CROSS_CARRY_W + CROSS_LOW_W)'(minus_term[node][CROSS_LOW_W-1:0]);
+      plus_low_next += (CROSS_CARRY_W + CROSS_LOW_W)'(plus_term[node][CROSS_LOW_W-1:0]);
+      minus_high_next += minus_term[node][CROSS_W-1:CROSS_LOW_W];
+      plus_high_next += plus_term[node][CROSS_W-1:CROSS_LOW_W];
     end
   end
 
@@ -221,12 +276,6 @@ module chg_stats #(
         lag_high[lane]    <= '0;
         lag_carry[lane]   <= 1'b0;
       end
-      minus_low   <= '0;
-      minus_high  <= '0;
-      minus_carry <= '0;
-      plus_low    <= '0;
-      plus_high   <= '0;
-      plus_carry  <= '0;
       clip_sum    <= '0;
       sat_sum     <= '0;
       aborted     <= 1'b0;
@@ -244,12 +293,6 @@ module chg_stats #(
         lag_high[lane]    <= '0;
         lag_carry[lane]   <= 1'b0;
       end
-      minus_low   <= '0;
-      minus_high  <= '0;
-      minus_carry <= '0;
-      plus_low    <= '0;
-      plus_high   <= '0;
-      plus_carry  <= '0;
       clip_sum    <= '0;
       sat_sum     <= '0;
       aborted     <= 1'b0;
@@ -270,13 +313,33 @@ module chg_stats #(
         lag_high[lane] <= lag_high[lane] + lag_term[lane][PAIR_W-1:PAIR_LOW_W]
             + PAIR_HIGH_W'(lag_carry[lane]);
       end
+      clip_sum <= clip_sum + COUNT_W'(term_clip);
+      sat_sum  <= sat_sum + COUNT_W'(term_sat);
+      aborted  <= aborted || term_abort;
+    end
+  end
+
+  // cross sums, one stage behind the lane sums
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      minus_low   <= '0;
+      minus_high  <= '0;
+      minus_carry <= '0;
+      plus_low    <= '0;
+      plus_high   <= '0;
+      plus_carry  <= '0;
+    end else if (window_done) begin
+      minus_low   <= '0;
+      minus_high  <= '0;
+      minus_carry <= '0;
+      plus_low    <= '0;
+      plus_high   <= '0;
+      plus_carry  <= '0;
+    end else if (node_acc) begin
       {minus_carry, minus_low} <= minus_low_next;
       {plus_carry, plus_low}   <= plus_low_next;
       minus_high               <= minus_high_next;
       plus_high                <= plus_high_next;
-      clip_sum                 <= clip_sum + COUNT_W'(term_clip);
-      sat_sum                  <= sat_sum + COUNT_W'(term_sat);
-      aborted                  <= aborted || term_abort;
     end
   end
 
@@ -286,7 +349,7 @@ module chg_stats #(
       window_done <= 1'b0;
       window_info <= '0;
     end else begin
-      window_done <= term_acc && term_last;
+      window_done <= node_acc && node_last;
       if (out.blk_start) begin
         window_info <= blk_info;
       end
@@ -298,7 +361,7 @@ module chg_stats #(
   // ==========================================================================
 
   // Each split sum is joined with its last carry, an increment of the high
-  // half, so the snapshot edge stays at the end of T+3.
+  // half, in the snapshot copy.
   logic [POWER_W-1:0] power_total[LANES];
   logic [PAIR_W-1:0] pair_total[LANES];
   logic [PAIR_W-1:0] lag_total[LANES];
@@ -380,6 +443,7 @@ module chg_stats #(
   endfunction
 
   logic check_fit;
+  logic check_cross_fit;
   logic check_clear;
 
   always_comb begin
@@ -410,16 +474,17 @@ module chg_stats #(
     end
     minus_wide = CHECK_W'($signed(minus_total));
     plus_wide  = CHECK_W'($signed(plus_total));
-    for (int term = 0; term < CROSS_TERMS; term++) begin
-      minus_wide += CHECK_W'(term_minus[term]);
-      plus_wide += CHECK_W'(term_plus[term]);
+    for (int node = 0; node < CROSS_NODES; node++) begin
+      minus_wide += CHECK_W'(node_minus[node]);
+      plus_wide += CHECK_W'(node_plus[node]);
     end
-    check_fit &= fits(minus_wide, CROSS_W) && fits(plus_wide, CROSS_W);
+    check_cross_fit = fits(minus_wide, CROSS_W) && fits(plus_wide, CROSS_W);
     check_clear &= (minus_low == '0) && (minus_high == '0) && (minus_carry == '0);
     check_clear &= (plus_low == '0) && (plus_high == '0) && (plus_carry == '0);
   end
 
-  // single-adder references of the split sums
+  // Single-adder references of the split sums. The cross references add
+  // every product of a word in one sum, registered beside the group sums.
   logic [POWER_W-1:0] power_check     [LANES];
   logic [ PAIR_W-1:0] pair_check      [LANES];
   logic [ PAIR_W-1:0] lag_check       [LANES];
@@ -429,13 +494,17 @@ module chg_stats #(
   logic [CROSS_W-1:0] plus_check_add;
   logic               check_split;
 
-  always_comb begin
-    minus_check_add = '0;
-    plus_check_add  = '0;
+  always_ff @(posedge clk) begin
+    logic [CROSS_W-1:0] minus_word;
+    logic [CROSS_W-1:0] plus_word;
+    minus_word = '0;
+    plus_word  = '0;
     for (int term = 0; term < CROSS_TERMS; term++) begin
-      minus_check_add += minus_term[term];
-      plus_check_add += plus_term[term];
+      minus_word += CROSS_W'(term_minus[term]);
+      plus_word += CROSS_W'(term_plus[term]);
     end
+    minus_check_add <= minus_word;
+    plus_check_add  <= plus_word;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -443,20 +512,27 @@ module chg_stats #(
       power_check <= '{default: '0};
       pair_check  <= '{default: '0};
       lag_check   <= '{default: '0};
-      minus_check <= '0;
-      plus_check  <= '0;
     end else if (window_done) begin
       power_check <= '{default: '0};
       pair_check  <= '{default: '0};
       lag_check   <= '{default: '0};
-      minus_check <= '0;
-      plus_check  <= '0;
     end else if (term_acc) begin
       for (int lane = 0; lane < LANES; lane++) begin
         power_check[lane] <= power_check[lane] + power_term[lane];
         pair_check[lane]  <= pair_check[lane] + pair_term[lane];
         lag_check[lane]   <= lag_check[lane] + lag_term[lane];
       end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      minus_check <= '0;
+      plus_check  <= '0;
+    end else if (window_done) begin
+      minus_check <= '0;
+      plus_check  <= '0;
+    end else if (node_acc) begin
       minus_check <= minus_check + minus_check_add;
       plus_check  <= plus_check + plus_check_add;
     end
@@ -478,16 +554,20 @@ module chg_stats #(
   assert property (term_acc |-> check_fit)
   else $error("chg_stats: accumulator overflow");
 
+  a_no_cross_overflow :
+  assert property (node_acc |-> check_cross_fit)
+  else $error("chg_stats: cross accumulator overflow");
+
   a_split_sums :
   assert property (check_split)
   else $error("chg_stats: split accumulator differs from its reference");
 
   a_snapshot_after_window :
-  assert property (snap_valid |-> $past(out.acc, 4) && !$past(out.acc, 3))
+  assert property (snap_valid |-> $past(out.acc, SNAP_DELAY) && !$past(out.acc, SNAP_DELAY - 1))
   else $error("chg_stats: snapshot without a window end");
 
   a_snapshot_at_window_end :
-  assert property ($fell(out.acc) |-> ##3 snap_valid)
+  assert property ($fell(out.acc) |-> ##(SNAP_DELAY - 1) snap_valid)
   else $error("chg_stats: window end without a snapshot");
 
   a_snapshot_held :
@@ -499,7 +579,7 @@ module chg_stats #(
   else $error("chg_stats: accumulators not cleared at the snapshot");
 
   a_no_word_at_snapshot :
-  assert property (window_done |-> !term_acc)
+  assert property (window_done |-> !term_acc && !node_acc)
   else $error("chg_stats: window word accumulated on the snapshot edge");
 
   a_window_starts_even :

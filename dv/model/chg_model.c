@@ -14,6 +14,7 @@ __extension__ typedef __int128 wide_t;
 #define FIELDS                4
 #define GUARD_WORDS           128u
 #define SEQ_EXTRA             32
+#define SNAP_DELAY            5
 #define MEAN_FRAC             4
 #define E_REF_K               1
 #define E_REF_TAP             5
@@ -467,7 +468,7 @@ struct chg_model {
   int           product_last;
   struct sums   product;
   struct sums   accum;
-  int           accum_done;
+  int           snap_wait;
   struct sums   snap;
   int           snap_enabled;
   unsigned      snap_log2;
@@ -1196,22 +1197,22 @@ static void step_statistics(struct chg_model *m)
 {
   const struct result *out = &m->stage[4];
 
-  /* snapshot */
-  m->snap_valid = m->accum_done;
-  if (m->accum_done) {
+  /* snapshot, SNAP_DELAY cycles after the last window word left the stream */
+  m->snap_valid = 0;
+  if (m->snap_wait > 0 && --m->snap_wait == 0) {
     m->snap         = m->accum;
     m->snap_enabled = m->block_enabled;
     m->snap_log2    = m->block_log2;
     m->snap_taken   = 1;
+    m->snap_valid   = 1;
     memset(&m->accum, 0, sizeof m->accum);
-    m->accum_done = 0;
   }
 
   /* accumulate */
   if (m->product_valid) {
     add_sums(&m->accum, &m->product, m->lanes);
     if (m->product_last)
-      m->accum_done = 1;
+      m->snap_wait = SNAP_DELAY - 3;
   }
 
   /* multiply */

@@ -662,6 +662,7 @@ static void test_first_step(struct bench *b)
 static void test_block_timing(struct bench *b)
 {
   int  seq_len = 2 * 8 + 32;
+  int  snap_delay = 5;
   long block_start, last_out, cycle;
   int  lane, ok;
 
@@ -683,14 +684,14 @@ static void test_block_timing(struct bench *b)
 
   /* snapshot and sequence, cycle is the one after the last step */
   ok = 1;
-  for (cycle = b->cycle; cycle <= last_out + 5 + seq_len; cycle++) {
+  for (cycle = b->cycle; cycle <= last_out + snap_delay + 1 + seq_len; cycle++) {
     struct outputs out = sample(b);
     int busy  = chg_model_state(b->model, 0);
     int snap  = chg_model_snap_valid(b->model);
 
-    ok &= snap == (cycle == last_out + 4);
-    ok &= busy == (cycle >= last_out + 5 && cycle <= last_out + 4 + seq_len);
-    ok &= out.irq == (cycle >= last_out + 5 + seq_len);
+    ok &= snap == (cycle == last_out + snap_delay);
+    ok &= busy == (cycle > last_out + snap_delay && cycle <= last_out + snap_delay + seq_len);
+    ok &= out.irq == (cycle > last_out + snap_delay + seq_len);
     if (!ok) {
       CHECK(b, 0, "cycle %ld: snap_valid %d busy %d irq %d", cycle - last_out, snap, busy, out.irq);
       break;

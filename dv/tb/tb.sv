@@ -487,7 +487,7 @@ module tb #(
     longint window_end;
     if (!blk_running) return 1'b0;
     window_end = blk_start + (longint'(1) << blk_n) + LATENCY - 1;
-    return cycle >= window_end + 5 && cycle <= window_end + 4 + SEQ_LEN;
+    return cycle > window_end + SNAP_DELAY && cycle <= window_end + SNAP_DELAY + SEQ_LEN;
   endfunction
 
   function automatic void track_reset();

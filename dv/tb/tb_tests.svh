@@ -1311,7 +1311,7 @@
 
   // edge at which the block that started at start issues its decision
   function automatic longint decision_edge(longint start, int block_log2);
-    return start + (longint'(1) << block_log2) + LATENCY - 1 + 4 + SEQ_LEN;
+    return start + (longint'(1) << block_log2) + LATENCY - 1 + SNAP_DELAY + SEQ_LEN;
   endfunction
 
   task automatic read_value(bit [11:0] addr, output bit [31:0] value);
@@ -2058,7 +2058,7 @@
       wait_block_start();
       in_sequence = (round % 2 == 0);
       window_end  = blk_start + (longint'(1) << blk_n) + LATENCY - 1;
-      target      = in_sequence ? window_end + 5 + $urandom_range(SEQ_LEN - 2) :
+      target      = in_sequence ? window_end + SNAP_DELAY + 1 + $urandom_range(SEQ_LEN - 2) :
                                   blk_start + 8 + $urandom_range((1 << blk_n) - 16);
       wait_edge(target - 2);
       @(posedge clk);
