@@ -117,8 +117,8 @@ D3     three products per lane and K, multiplied with the active bank
 D4     two partial sums
 D5     exact sum acc
 D6     rounded and saturated sample, saturation flag
-D7     stream output register (sample, overrange and saturation flags
-       are zero when the word is invalid)
+D7     stream output register (sample, overrange and saturation flags,
+       tuser bit), all zero when the word is invalid
 =====  ======================================================================
 
 D3 is the only stage that reads the active bank. The word held in D2 is
@@ -157,6 +157,9 @@ of 8 bits (W = 8) or 16 bits (W = 12 or 14), each sample sign-extended to its
 slot, lane 0 in the least significant slot. ``m_axis_tuser`` has one bit per
 lane, set for input overrange of that sample or output saturation. When
 ``m_axis_tvalid`` is low, ``m_axis_tdata`` and ``m_axis_tuser`` are zero.
+Every stream output is driven directly by a D7 flop. The tuser bit is
+formed from the D6 overrange tag and saturation flag and registered at D7
+beside them.
 
 4. Statistics
 =============

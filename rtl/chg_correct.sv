@@ -8,12 +8,13 @@ module chg_correct #(
     parameter type               out_t  = logic,
     parameter type               bank_t = logic
 ) (
-    input  logic  clk,
-    input  logic  rst_n,
-    input  win_t  win,
-    input  bank_t active,
-    output logic  swap_point,  // the block's first word enters D2 at the end of this clock
-    output out_t  out          // D7, drives the stream and the statistics
+    input  logic                 clk,
+    input  logic                 rst_n,
+    input  win_t                 win,
+    input  bank_t                active,
+    output logic                 swap_point,  // the block's first word enters D2 at the end of this clock
+    output out_t                 out,         // D7, drives the stream and the statistics
+    output logic [CFG.lanes-1:0] user         // D7, stream tuser
 );
 
   `include "chg_types.svh"
@@ -81,8 +82,10 @@ module chg_correct #(
         .x_next(samples[lane+2]),
         .coef  (active[lane]),
         .valid (tag_pipe[TAG_STAGES-2].valid),
+        .ovr   (tag_pipe[TAG_STAGES-2].ovr[lane]),
         .y     (lane_y[lane]),
-        .sat   (lane_sat[lane])
+        .sat   (lane_sat[lane]),
+        .user  (user[lane])
     );
   end
 
@@ -144,6 +147,10 @@ module chg_correct #(
   a_acc_aligned :
   assert property (check_settled |-> out.acc == $past(win.acc, TAG_STAGES))
   else $error("chg_correct: window tag misaligned");
+
+  a_user_flags :
+  assert property (user == (out.ovr | out.sat))
+  else $error("chg_correct: tuser differs from overrange or saturation");
 
   a_ovr_aligned :
   assert property (check_settled && out.valid |-> out.ovr == $past(win.ovr, TAG_STAGES))

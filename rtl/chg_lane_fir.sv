@@ -13,8 +13,10 @@ module chg_lane_fir #(
     input  logic  [CFG.width-1:0] x_next,
     input  coef_t                 coef,    // active bank, used at D3 only
     input  logic                  valid,   // D6 word valid, clears an invalid word
+    input  logic                  ovr,     // D6 overrange bit of the lane
     output logic  [CFG.width-1:0] y,       // D7
-    output logic                  sat      // D7
+    output logic                  sat,     // D7
+    output logic                  user     // D7, overrange or saturation
 );
 
   localparam int W = CFG.width;
@@ -150,13 +152,16 @@ module chg_lane_fir #(
   // D7 output register
   // ==========================================================================
 
+  // the stream's tuser bit is formed here, so it leaves from a flop
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      y   <= '0;
-      sat <= 1'b0;
+      y    <= '0;
+      sat  <= 1'b0;
+      user <= 1'b0;
     end else begin
-      y   <= valid ? y_d6 : '0;
-      sat <= valid && sat_d6;
+      y    <= valid ? y_d6 : '0;
+      sat  <= valid && sat_d6;
+      user <= valid && (sat_d6 || ovr);
     end
   end
 
@@ -182,16 +187,19 @@ module chg_lane_fir #(
   logic signed [ACC_W-1:0] check_acc_d7;
   logic signed [  ACC_W:0] check_error;
   logic                    check_valid_d7;
+  logic                    check_ovr_d7;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       check_acc_d6   <= '0;
       check_acc_d7   <= '0;
       check_valid_d7 <= 1'b0;
+      check_ovr_d7   <= 1'b0;
     end else begin
       check_acc_d6   <= acc_d5;
       check_acc_d7   <= check_acc_d6;
       check_valid_d7 <= valid;
+      check_ovr_d7   <= ovr;
     end
   end
 
@@ -206,8 +214,12 @@ module chg_lane_fir #(
   else $error("chg_lane_fir: saturated to the wrong limit");
 
   a_invalid_cleared :
-  assert property (!check_valid_d7 |-> y == '0 && !sat)
+  assert property (!check_valid_d7 |-> y == '0 && !sat && !user)
   else $error("chg_lane_fir: invalid word not cleared");
+
+  a_user_flags :
+  assert property (check_valid_d7 |-> user == (sat || check_ovr_d7))
+  else $error("chg_lane_fir: user bit differs from overrange or saturation");
 
   a_rounding_error :
   assert property (check_valid_d7 && !sat |-> check_error <= HALF && check_error >= -HALF)

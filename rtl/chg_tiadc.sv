@@ -98,14 +98,16 @@ module chg_tiadc #(
       .win       (win),
       .active    (active),
       .swap_point(swap_point),
-      .out       (out)
+      .out       (out),
+      .user      (m_axis_tuser)
   );
 
   // ==========================================================================
   // Stream output
   // ==========================================================================
 
-  // D7 already clears the samples and flags of an invalid word
+  // D7 already clears the samples and flags of an invalid word, and tuser
+  // comes from the lane filters' own D7 flops
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       m_axis_tdata[lane*SLOT+:SLOT] = SLOT'(signed'(out.y[lane]));
@@ -113,7 +115,6 @@ module chg_tiadc #(
   end
 
   assign m_axis_tvalid = out.valid;
-  assign m_axis_tuser  = out.ovr | out.sat;
 
   // ==========================================================================
   // Banks
