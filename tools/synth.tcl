@@ -65,3 +65,4 @@ report_worst_slack -max > $out_dir/slack_max.rpt
 report_worst_slack -min > $out_dir/slack_min.rpt
 report_checks -path_count 5 -format full > $out_dir/paths.rpt
 report_checks -group_path_count 200 -slack_max 0 -format end > $out_dir/violations.rpt
+report_results > $out_dir/results.rpt
