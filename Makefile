@@ -77,10 +77,15 @@ verilator-test:
 # Synthesis
 # ----------------------------------------------------------------------------
 
+# one build per call, e.g. make synth BUILD=b16w14c20
+BUILD        ?= default
+SYNTH_DIR     = $(BUILD_DIR)/synth/$(BUILD)
+
 synth:
-	@mkdir -p $(BUILD_DIR)/synth
-	$(call synth_run,$(RTL_LIST),$(TOP),syn/chg_tiadc.sdc,$(BUILD_DIR)/synth,CHG_BUILD=CFG_DEFAULT)
-	@python3 scripts/synth_summary.py $(BUILD_DIR)/synth
+	$(if $(filter $(BUILD),$(BUILDS)),,$(error BUILD must be one of: $(BUILDS)))
+	@rm -rf $(SYNTH_DIR) && mkdir -p $(SYNTH_DIR)
+	$(call synth_run,$(RTL_LIST),$(TOP),syn/chg_tiadc.sdc,$(SYNTH_DIR),CHG_BUILD=$(call cfg_of,$(BUILD)))
+	@python3 scripts/synth_summary.py $(SYNTH_DIR)
 
 # ----------------------------------------------------------------------------
 # Algorithm gate on the C model (converter model in NumPy and SciPy)
