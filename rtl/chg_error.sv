@@ -181,6 +181,14 @@ module chg_error #(
   assign issue_valid = issue_pass2 || (busy_q && step_q < STEP_W'(LANES));
   assign issue_lane = issue_pass2 ? LB'(step_q - STEP_W'(PASS2_STEP)) : LB'(step_q);
 
+  // lane issued in the next cycle, lane 0 while idle
+  logic [STEP_W-1:0] ahead_step;
+  logic [    LB-1:0] ahead_lane;
+
+  assign ahead_step = busy_q ? step_q + 1'b1 : '0;
+  assign ahead_lane = (ahead_step >= STEP_W'(PASS2_STEP)) ? LB'(ahead_step - STEP_W'(PASS2_STEP))
+                                                          : LB'(ahead_step);
+
   tag_t stage_tag[1:ERR_STAGE];
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -269,6 +277,7 @@ module chg_error #(
     .active     (active),
     .start      (start),
     .issue_lane (issue_lane),
+    .ahead_lane (ahead_lane),
     .pass1_f1   (pass1_f1),
     .pass1_f2   (pass1_f2),
     .pass1_f3   (pass1_f3),
@@ -699,6 +708,16 @@ module chg_error #(
       end
     end
   end
+
+  logic [LB-1:0] check_ahead_q;
+
+  always_ff @(posedge clk) begin
+    check_ahead_q <= ahead_lane;
+  end
+
+  a_ahead_lane :
+  assert property (@(posedge clk) disable iff (check_off) issue_valid |-> issue_lane == check_ahead_q)
+  else $error("chg_error: issued lane differs from the lane read ahead");
 
   a_no_snap_while_busy :
   assert property (@(posedge clk) disable iff (check_off) !(snap_valid && busy))

@@ -25,6 +25,7 @@ module chg_error_front #(
   // lane issue and stage tags
   input  logic                                                                      start,
   input  logic        [     chg_pkg::lane_bits(CFG)-1:0]                            issue_lane,
+  input  logic        [     chg_pkg::lane_bits(CFG)-1:0]                            ahead_lane,
   input  logic                                                                      pass1_f1,
   input  logic                                                                      pass1_f2,
   input  logic                                                                      pass1_f3,
@@ -87,26 +88,49 @@ module chg_error_front #(
   assign c2_shift  = block_log2 - LOG2_W'(2 * MF);
   assign next_lane = issue_lane + 1'b1;
 
-  // F1 lane read and mean, shifted here to leave two stages for the
-  // mean-removed differences
-  logic signed [ MEAN_W-1:0] f1_mean;
-  logic        [POWER_W-1:0] f1_power;
-  logic signed [ PAIR_W-1:0] f1_lag;
-  logic signed [   MU_W-1:0] f1_mu;
-  logic signed [   MU_W-1:0] f1_mu_next;
-  logic signed [ PAIR_W-1:0] f1_pair;
-  logic signed [ MEAN_W-1:0] f1_alt;
-  logic signed [ COEF_W-1:0] f1_k;
+  // F0 means of the lane issued in the next cycle. The snapshot holds from
+  // the snap_valid cycle on, so the means are shifted a clock ahead of the
+  // issue and the products take F1 and F2 (one clock was too short at 16
+  // lanes and 14 bits).
+  logic        [  LB-1:0] ahead_next_lane;
+  logic signed [MU_W-1:0] f0_mu;
+  logic signed [MU_W-1:0] f0_mu_next;
+
+  assign ahead_next_lane = ahead_lane + 1'b1;
 
   always_ff @(posedge clk) begin
-    f1_mean    <= mean[issue_lane];
-    f1_mu      <= MU_W'($signed(mean[issue_lane]) >>> mu_shift);
-    f1_mu_next <= MU_W'($signed(mean[next_lane]) >>> mu_shift);
-    f1_power   <= power[issue_lane];
-    f1_lag     <= lag[issue_lane];
-    f1_pair    <= pair[issue_lane];
-    f1_alt     <= alt[issue_lane];
-    f1_k       <= active[issue_lane].k;
+    f0_mu      <= MU_W'($signed(mean[ahead_lane]) >>> mu_shift);
+    f0_mu_next <= MU_W'($signed(mean[ahead_next_lane]) >>> mu_shift);
+  end
+
+  // F1 lane read and partial products, the second factor split in a low
+  // part taken as unsigned and a signed high part
+  localparam int SPLIT = MU_W / 2;
+  localparam int LOW_PART_W = MU_W + SPLIT + 1;
+  localparam int HIGH_PART_W = 2 * MU_W - SPLIT;
+
+  logic signed [     MEAN_W-1:0] f1_mean;
+  logic        [    POWER_W-1:0] f1_power;
+  logic signed [     PAIR_W-1:0] f1_lag;
+  logic signed [ LOW_PART_W-1:0] f1_square_low;
+  logic signed [HIGH_PART_W-1:0] f1_square_high;
+  logic signed [ LOW_PART_W-1:0] f1_cross_low;
+  logic signed [HIGH_PART_W-1:0] f1_cross_high;
+  logic signed [     PAIR_W-1:0] f1_pair;
+  logic signed [     MEAN_W-1:0] f1_alt;
+  logic signed [     COEF_W-1:0] f1_k;
+
+  always_ff @(posedge clk) begin
+    f1_mean        <= mean[issue_lane];
+    f1_square_low  <= f0_mu * $signed({1'b0, f0_mu[SPLIT-1:0]});
+    f1_square_high <= f0_mu * $signed(f0_mu[MU_W-1:SPLIT]);
+    f1_cross_low   <= f0_mu * $signed({1'b0, f0_mu_next[SPLIT-1:0]});
+    f1_cross_high  <= f0_mu * $signed(f0_mu_next[MU_W-1:SPLIT]);
+    f1_power       <= power[issue_lane];
+    f1_lag         <= lag[issue_lane];
+    f1_pair        <= pair[issue_lane];
+    f1_alt         <= alt[issue_lane];
+    f1_k           <= active[issue_lane].k;
   end
 
   // F2 products, alt magnitude and raw mean halves
@@ -132,8 +156,8 @@ module chg_error_front #(
   logic signed [    PAIR_W-1:0] f2_pair;
 
   always_ff @(posedge clk) begin
-    f2_square        <= f1_mu * f1_mu;
-    f2_cross         <= f1_mu * f1_mu_next;
+    f2_square        <= (SQUARE_W'(f1_square_high) <<< SPLIT) + SQUARE_W'(f1_square_low);
+    f2_cross         <= (SQUARE_W'(f1_cross_high) <<< SPLIT) + SQUARE_W'(f1_cross_low);
     f2_alt_magnitude <= f1_alt[MEAN_W-1] ? MEAN_W'(-f1_alt) : MEAN_W'(f1_alt);
     f2_raw_low       <= {1'b0, raw_mean[RAW_LOW_W-1:0]} + {1'b0, raw_k[RAW_LOW_W-1:0]};
     f2_raw_high      <= raw_mean[RAW_W-1:RAW_LOW_W] + raw_k[RAW_W-1:RAW_LOW_W];
