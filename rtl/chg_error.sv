@@ -17,8 +17,8 @@ module chg_error #(
   input  chg_pkg::qual_cfg_t qual,
   output verdict_t           verdict,
   output err_t               err,
-  output logic               busy,        // seq_busy: cycles T+5 to T+4+SEQ_LEN
-  output logic               decide       // pulse in cycle T+4+SEQ_LEN, the guard's decision cycle
+  output logic               busy,        // seq_busy: the SEQ_LEN cycles after snap_valid
+  output logic               decide       // pulse in the last busy cycle, the guard's decision cycle
 );
 
   // ==========================================================================
@@ -72,7 +72,7 @@ module chg_error #(
   typedef logic [AMOUNT_W-1:0] norm_amount_t;
 
   // ==========================================================================
-  // Schedule (sequence steps, step 0 is cycle T+5)
+  // Schedule (sequence steps, step 0 is the cycle after snap_valid)
   // ==========================================================================
 
   // Pass 1 issues lanes at steps 0 to LANES-1 and pass 2 at PASS2_STEP on.
@@ -181,6 +181,14 @@ module chg_error #(
   assign issue_valid = issue_pass2 || (busy_q && step_q < STEP_W'(LANES));
   assign issue_lane = issue_pass2 ? LB'(step_q - STEP_W'(PASS2_STEP)) : LB'(step_q);
 
+  // lane issued in the next cycle, lane 0 while idle
+  logic [STEP_W-1:0] ahead_step;
+  logic [    LB-1:0] ahead_lane;
+
+  assign ahead_step = busy_q ? step_q + 1'b1 : '0;
+  assign ahead_lane = (ahead_step >= STEP_W'(PASS2_STEP)) ? LB'(ahead_step - STEP_W'(PASS2_STEP))
+                                                          : LB'(ahead_step);
+
   tag_t stage_tag[1:ERR_STAGE];
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -269,6 +277,7 @@ module chg_error #(
     .active     (active),
     .start      (start),
     .issue_lane (issue_lane),
+    .ahead_lane (ahead_lane),
     .pass1_f1   (pass1_f1),
     .pass1_f2   (pass1_f2),
     .pass1_f3   (pass1_f3),
@@ -699,6 +708,16 @@ module chg_error #(
       end
     end
   end
+
+  logic [LB-1:0] check_ahead_q;
+
+  always_ff @(posedge clk) begin
+    check_ahead_q <= ahead_lane;
+  end
+
+  a_ahead_lane :
+  assert property (@(posedge clk) disable iff (check_off) issue_valid |-> issue_lane == check_ahead_q)
+  else $error("chg_error: issued lane differs from the lane read ahead");
 
   a_no_snap_while_busy :
   assert property (@(posedge clk) disable iff (check_off) !(snap_valid && busy))
