@@ -587,6 +587,196 @@ package chg_tb_pkg;
     endfunction
   endclass
 
+  typedef class bank_fit;
+
+  // --------------------------------------------------------------------------
+  // Colored noise through a three-tap front end per lane
+  // --------------------------------------------------------------------------
+
+  // Full-rate first-order autoregressive noise u, and for lane m the sample
+  // (1 + gain) u[t] + skew_tap (u[t+1] - u[t-1]) + band_tap (u[t+1] + u[t-1])
+  // + offset, rounded and limited. The front end has the structure of the
+  // lane filter, so the least-squares bank undoes it exactly to first order.
+  // The source keeps one sample of the next word, which lane LANES-1 needs.
+  class adc_front_end extends adc_source;
+    real    pole;
+    real    rms;
+    real    gain     [MAX_LANES];
+    real    offset   [MAX_LANES];
+    real    skew_tap [MAX_LANES];
+    real    band_tap [MAX_LANES];
+    real    ideal    [MAX_LANES];
+    longint served;
+    longint clipped;
+    bank_fit fit;
+
+    // u[t-1] to u[t+LANES] of the word being formed
+    real    window [MAX_LANES + 2];
+    real    state;
+    real    drive;
+
+    function new(int lanes, int width, real pole, real rms);
+      super.new(lanes, width);
+      this.pole  = pole;
+      this.rms   = rms;
+      this.drive = rms * $sqrt(1.0 - pole * pole);
+      for (int m = 0; m < MAX_LANES; m++) set_lane(m, 0.0, 0.0, 0.0, 0.0);
+      state = rms * gauss();
+      for (int i = 0; i < lanes + 2; i++) window[i] = advance();
+    endfunction
+
+    function void set_lane(int lane, real lane_gain, real lane_offset, real lane_skew,
+                           real lane_band);
+      gain[lane]     = lane_gain;
+      offset[lane]   = lane_offset;
+      skew_tap[lane] = lane_skew;
+      band_tap[lane] = lane_band;
+    endfunction
+
+    function real advance();
+      state = pole * state + drive * gauss();
+      return state;
+    endfunction
+
+    virtual function adc_word_t next();
+      adc_word_t word;
+      real       value;
+      real       taken [MAX_LANES];
+      longint    code;
+      if (served > 0) begin
+        window[0] = window[lanes];
+        window[1] = window[lanes + 1];
+        for (int i = 2; i < lanes + 2; i++) window[i] = advance();
+      end
+      word       = idle_word();
+      word.valid = 1'b1;
+      word.ovr   = '0;
+      for (int m = 0; m < lanes; m++) begin
+        ideal[m] = window[m + 1];
+        value    = (1.0 + gain[m]) * window[m + 1] + skew_tap[m] * (window[m + 2] - window[m]) +
+                   band_tap[m] * (window[m + 2] + window[m]) + offset[m];
+        code     = longint'($floor(value + 0.5));
+        if (code > highest() || code < lowest()) begin
+          code = (code > highest()) ? highest() : lowest();
+          clipped++;
+        end
+        word.sample[m] = MAX_SLOT'(code);
+        taken[m]       = real'(code);
+      end
+      if (fit != null) fit.add(taken, ideal);
+      served++;
+      return word;
+    endfunction
+  endclass
+
+  // --------------------------------------------------------------------------
+  // Least-squares bank of a lane stream
+  // --------------------------------------------------------------------------
+
+  // Per lane, the normal equations of the fit of x + g x + s (x_n - x_p)
+  // + b (x_n + x_p) - k to the ideal sample, over consecutive valid words.
+  // The solution is in units of one (g, s, b) and of one output LSB (k).
+  class bank_fit;
+    int     lanes;
+    longint words;
+    real    gram  [MAX_LANES][4][4];
+    real    target_sum [MAX_LANES][4];
+    real    solution [MAX_LANES][4];
+
+    // the word held back until its successor is known, and the one before it
+    bit     held;
+    bit     have_last;
+    real    held_x     [MAX_LANES];
+    real    held_ideal [MAX_LANES];
+    real    last_x;
+
+    function new(int lanes);
+      this.lanes = lanes;
+      clear();
+    endfunction
+
+    function void clear();
+      for (int m = 0; m < MAX_LANES; m++) begin
+        for (int i = 0; i < 4; i++) begin
+          target_sum[m][i] = 0.0;
+          for (int j = 0; j < 4; j++) gram[m][i][j] = 0.0;
+        end
+      end
+      words = 0;
+      restart();
+    endfunction
+
+    // after a gap the neighbors of the next word are unknown
+    function void restart();
+      held      = 1'b0;
+      have_last = 1'b0;
+    endfunction
+
+    // the next word of the stream, with the ideal samples of its lanes
+    function void add(real x [MAX_LANES], real ideal [MAX_LANES]);
+      real previous;
+      real following;
+      real column [4];
+      if (held && have_last) begin
+        for (int m = 0; m < lanes; m++) begin
+          previous  = (m == 0) ? last_x : held_x[m - 1];
+          following = (m == lanes - 1) ? x[0] : held_x[m + 1];
+          column[0] = held_x[m];
+          column[1] = following - previous;
+          column[2] = following + previous;
+          column[3] = -1.0;
+          for (int i = 0; i < 4; i++) begin
+            target_sum[m][i] += column[i] * (held_ideal[m] - held_x[m]);
+            for (int j = 0; j < 4; j++) gram[m][i][j] += column[i] * column[j];
+          end
+        end
+        words++;
+      end
+      if (held) begin
+        last_x    = held_x[lanes - 1];
+        have_last = 1'b1;
+      end
+      held_x     = x;
+      held_ideal = ideal;
+      held       = 1'b1;
+    endfunction
+
+    function real magnitude(real value);
+      return (value < 0.0) ? -value : value;
+    endfunction
+
+    // Gaussian elimination with partial pivoting, per lane
+    function bit solve_lanes();
+      real a [4][5];
+      real factor;
+      real swap;
+      int  pivot;
+      for (int m = 0; m < lanes; m++) begin
+        for (int i = 0; i < 4; i++) begin
+          for (int j = 0; j < 4; j++) a[i][j] = gram[m][i][j];
+          a[i][4] = target_sum[m][i];
+        end
+        for (int c = 0; c < 4; c++) begin
+          pivot = c;
+          for (int r = c + 1; r < 4; r++) if (magnitude(a[r][c]) > magnitude(a[pivot][c])) pivot = r;
+          if (a[pivot][c] == 0.0) return 1'b0;
+          for (int j = 0; j < 5; j++) begin
+            swap        = a[c][j];
+            a[c][j]     = a[pivot][j];
+            a[pivot][j] = swap;
+          end
+          for (int r = 0; r < 4; r++) begin
+            if (r == c) continue;
+            factor = a[r][c] / a[c][c];
+            for (int j = c; j < 5; j++) a[r][j] -= factor * a[c][j];
+          end
+        end
+        for (int i = 0; i < 4; i++) solution[m][i] = a[i][4] / a[i][i];
+      end
+      return 1'b1;
+    endfunction
+  endclass
+
   // ==========================================================================
   // APB transfers
   // ==========================================================================

@@ -2452,6 +2452,9 @@
   int test_index = -1;
   bit test_done;
 
+  // tests of the other include files, entered by them at time zero
+  int extra_tests [string];
+
   function automatic int test_number(string name);
     case (name)
       "latency":        return 0;
@@ -2477,7 +2480,7 @@
       "r2_gain":        return 20;
       "r8_offset":      return 21;
       "measure":        return 22;
-      default:          return -1;
+      default:          return extra_tests.exists(name) ? extra_tests[name] : -1;
     endcase
   endfunction
 
