@@ -33,11 +33,22 @@ RUN_LIMIT_S       = 300
 # case label, gate case name, description
 CASES = (("a", "band-8", "noise 0.02-0.08"),
          ("b", "low-8", "noise 0-0.05"),
-         ("c", "tone-8", "tone 3297/65536"))
+         ("c", "tone-8", "tone 3297/65536"),
+         ("d", "bandwidth-8", "bandwidth 3%, 0-0.45"))
 REDUCTION_CASE = "a"
+
+# Bandwidth alone, drawn within +-3% of the front-end corner, on wideband
+# noise. B moves slowly, so the run is four times the settling target and
+# the steady level is taken from its last quarter.
+LOCAL_SPECS = {"bandwidth-8": {"name": "bandwidth-8", "build": "default",
+                               "signal": "noise:0:0.45@-16", "only": "bandwidth"}}
+CASE_WORDS = {"d": 1 << 23}
+STEADY_FROM = {"d": 3 << 21}
 
 
 def gate_spec(name):
+    if name in LOCAL_SPECS:
+        return LOCAL_SPECS[name]
     for spec in gate.gate_cases():
         if spec["name"] == name:
             return spec
@@ -98,11 +109,15 @@ def run_case(label, name, title, args):
     spec = gate_spec(name)
     lanes = gate.BUILDS[spec["build"]][0]
     case = gate.make_case(spec, FILE_WORDS)
+    if spec.get("only") == "bandwidth":
+        for values in (case.mismatch.gain, case.mismatch.offset, case.mismatch.skew):
+            values[:] = 0.0
+    words = max(args.words, CASE_WORDS.get(label, 0))
     lane_file = os.path.abspath(os.path.join(args.build_dir, f"{name}.txt"))
     out_file = os.path.abspath(os.path.join(args.build_dir, f"{name}.out"))
     log_file = os.path.join(args.build_dir, f"{name}.log")
     result = {"case": label, "name": name, "title": title, "signal": spec["signal"],
-              "build": spec["build"], "words": args.words, "lane_file_words": FILE_WORDS}
+              "build": spec["build"], "words": words, "lane_file_words": FILE_WORDS}
 
     # lane file and least-squares fit, shared with the gate
     samples, equations = gate.prepare(case, spec, lane_file)
@@ -110,14 +125,14 @@ def run_case(label, name, title, args):
     # RTL against the C model, every output word recorded
     if os.path.exists(out_file):
         os.remove(out_file)
-    result["sim"] = simulate(args, spec, lane_file, out_file, log_file, args.words)
-    result["sim"]["words_per_s"] = round(args.words / max(result["sim"]["seconds"], 1e-3))
+    result["sim"] = simulate(args, spec, lane_file, out_file, log_file, words)
+    result["sim"]["words_per_s"] = round(words / max(result["sim"]["seconds"], 1e-3))
     if not result["sim"]["passed"]:
         result["problem"] = f"simulation failed ({result['sim']['verdict']}), see {log_file}"
         return result
     out = np.fromfile(out_file, dtype=np.int64, sep=" ")
-    if out.size != args.words * lanes:
-        result["problem"] = f"{out.size // lanes} output words recorded, {args.words} expected"
+    if out.size != words * lanes:
+        result["problem"] = f"{out.size // lanes} output words recorded, {words} expected"
         return result
     out = out.reshape(-1, lanes)
     window_of = lambda start, count: np.take(samples, np.arange(start, start + count), axis=0,
@@ -134,7 +149,7 @@ def run_case(label, name, title, args):
         return result
 
     # spur before, after and with the least-squares bank, on the last window
-    first = args.words - WINDOW_WORDS
+    first = words - WINDOW_WORDS
     full = cm.solve_bank(equations, case.build,
                          np.zeros(lanes) if case.signal.is_tone() else None)
     optimum_out, _ = cm.correct_fixed(window_of(first - 1, WINDOW_WORDS + 2),
@@ -145,8 +160,8 @@ def run_case(label, name, title, args):
 
     # settling on consecutive windows, steady level from those past the target
     spurs = [spur_of(out[start:start + WINDOW_WORDS], case)
-             for start in range(0, args.words - WINDOW_WORDS + 1, WINDOW_WORDS)]
-    tail = spurs[SETTLE_WORDS // WINDOW_WORDS:]
+             for start in range(0, words - WINDOW_WORDS + 1, WINDOW_WORDS)]
+    tail = spurs[STEADY_FROM.get(label, SETTLE_WORDS) // WINDOW_WORDS:]
     result["windows"] = [round(s, 2) for s in spurs]
     result["steady"] = float(np.median(tail))
     result["settle"] = settle_point(spurs, result["steady"])
