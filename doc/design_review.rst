@@ -32,7 +32,7 @@ needs an unusual sequence.
      - high
      - B is driven by the lane's own lag product net of its gain part, with
        the sign of the sensitivity D, and freezes when D is small.
-     - ``make gate``: K, G and S reach their least-squares values on every default-build case and B wherever D is above its threshold (section 9.2 of the design specification); the B sign cases do not resolve within 2^21 words (known issue). ``chg_error_tb`` checks eB bit for bit. A top-level test with bandwidth mismatch alone is not written yet.
+     - ``make gate``: K, G and S reach their least-squares values on every default-build case and B wherever D is above its threshold (section 9.2 of the design specification); the B sign cases do not resolve within 2^21 words (known issue). ``chg_error_tb`` checks eB bit for bit. ``bandwidth`` (top level, lanes differing only in the symmetric outer tap, enabled from reset): B of every lane must reach its least-squares value against the lane mean while K, G and S stay there; it fails on the current design and is listed in the known failures.
    * - R2
      - Normalized errors without fraction bits give 0 or -1 for a 1% gain
        error, so zero-sum errors ratchet every field one way.
@@ -105,7 +105,7 @@ needs an unusual sequence.
        coefficients creep up and the common mode drifts.
      - medium
      - Leakage by magnitude, c - sign(c) * (abs(c) >> LEAK_SHIFT).
-     - ``chg_adapt_tb``: negative targets held at the smallest step with leakage. A long tracking run checking the common mode is not written yet.
+     - ``chg_adapt_tb``: negative targets held at the smallest step with leakage. ``tracking_long`` (2^25 words in tracking on the long list, a shorter run in CI) checks after every update that the all-lane mean of each field stays within 1 LSB, and ``outlier`` that the other lanes do not follow one lane committed far from them; both fail on the current design and are listed in the known failures.
    * - R13
      - Narrowing a clamp while software owns the shadow leaves the banks
        outside the new clamps.

@@ -62,25 +62,49 @@ Run              Command                  CI   Content
 lint             ``make lint``            yes  Verilator -Wall and slang, six builds
 model self-test  ``make model-test``      yes  ``test_model.c``
 unit tests       ``make unit-test``       yes  ``unit.list``, two benches on three builds
-top tests        ``make top-test``        yes  ``regress.list``, 168 runs on six builds,
-                                               167 pass and 1 known failure
+top tests        ``make top-test``        yes  ``regress.list``, 179 runs on six builds,
+                                               168 pass and 11 known failures
 Verilator tests  ``make verilator-test``  yes  ``verilator.list``, 14 top runs
 elaboration      ``make elab``            yes  synthesis elaboration check, six builds
 mutants          ``make mutants``         yes  30 rows, 29 killed, M10 waived as equivalent
 formal           ``make formal``          no   ``chg_bank`` proof, about 1.5 minutes
 algorithm gate   ``make gate``            no   results in design specification section 9.2
 misadjustment    ``make misadjust``       no   results in design specification section 9.1
-RTL targets      ``make targets``         no   no result recorded yet
-long tests       none                     no   ``long.list``, 216 top runs
+RTL targets      ``make targets``         no   design specification section 9.3, and the
+                                               bandwidth case below
+long tests       none                     no   ``long.list``, 224 top runs
 synthesis        ``make synth``           no   default build
 coverage         none                     no   not run (``run_tests.py --coverage``)
 layout           none                     no   not run, nor routed-netlist equivalence
                                                and gate-level simulation
 ===============  =======================  ===  ============================================
 
-The known failure of ``regress.list`` is ``default loop poplar``, the closed
-loop in magnitude mode, which ends in a limit cycle with the reset gears.
-``known_failures.list`` names six runs of ``long.list`` for the same cause.
+The known failures of ``regress.list`` are ``default loop poplar``, the
+closed loop in magnitude mode, which ends in a limit cycle with the reset
+gears, and ten runs of ``bandwidth``, ``tracking_long`` and ``outlier``,
+which fail because B does not reach its least-squares value and the common
+mode of the coefficients is not held (section 3). ``b2w14c20 tracking_long
+woad`` passes, as the all-lane mean never moved at two lanes in that run.
+``known_failures.list`` names six runs of ``long.list`` for the
+magnitude-mode limit cycle and the eight long runs of the new tests.
+
+Case d of ``make targets`` has bandwidth mismatch alone, drawn within +-3% of
+the 0.5 fs front-end corner, on noise from 0 to 0.45 of the full rate at
+-16 dBFS rms. It runs 2^23 words on the default build, and its steady level
+is the median spur of the last quarter. The figures are given below.
+
+==============================  =============================  ==========  ======
+Figure                          Result                         Target      Status
+==============================  =============================  ==========  ======
+spur before / after / optimum   -54.2 / -58.6 / -61.8 dBc
+after against the optimum       3.14 dB above                  1.5 dB      missed
+within 1 dB of the steady spur  0.375M samples per lane        2^21        met
+==============================  =============================  ==========  ======
+
+The spur reaches -60.3 dBc near the end of acquisition, rises to -58.2 dBc
+after the change to tracking and then falls by only 0.4 dB over the last
+6M words. The early settling therefore reflects a steady level 3.1 dB above
+the optimum, not convergence to it.
 
 3. Tests
 ========
@@ -158,17 +182,48 @@ r2_gain         default, b16w14c20,  gain of one lane off by +1% or -1%: error d
                 b2w14c20             revert, G within 0.1% of its target
 r8_offset       default, b16w14c20,  largest offsets of opposite signs on two lanes with the reset   R8
                 b2w14c20             guard: error down 20 dB, no revert, K at each offset
+bandwidth       default, b2w14c20,   lanes that differ only in the symmetric outer tap of their      R1
+                b16w14c20            front end (up to 0.3%) on colored noise, enabled from reset,
+                                     80 blocks of 2^12 words: the bank less its lane mean matches
+                                     the least-squares bank of the input (B within 10% of the
+                                     largest B deviation, G and S within 25% of it, K within 1/4
+                                     output LSB), no revert
+tracking_long   default, b2w14c20,   mixed mismatch on colored noise from reset into tracking,       R12
+                b16w14c20            blocks of 2^10 words, 2^18 or 2^19 words in tracking, sign
+                                     and magnitude mode: after every update the all-lane mean of
+                                     each field within 1 LSB of its value at the last reset,
+                                     commit or revert
+outlier         default, b2w14c20,   one lane committed far from the others (K 4 LSB, G 1%, S and    R12
+                b16w14c20            B 0.2%), matched lanes, sign and magnitude mode: all-lane
+                                     mean held, the others' mean within delta/LANES + 1 LSB, the
+                                     outlier closes a quarter of its distance in K, G and S
 measure         no list              replays a converter-model file and records the output for       none
                                      ``make targets``
 ==============  ===================  ==============================================================  =======
+
+The colored noise of ``bandwidth``, ``tracking_long`` and ``outlier`` is
+first-order autoregressive at the full rate (pole 0.9, -18 dBFS rms), and
+each lane sees it through a three-tap front end of the lane filter's form,
+so the least-squares bank of the input undoes the mismatch to first order.
+The testbench fits that bank to the input words and their ideal samples,
+independently of the model. Each test also runs on ``long.list`` with the
+reset gears, as listed below.
+
+==============  ====================  ========================================================
+Test            Builds                Long run
+==============  ====================  ========================================================
+bandwidth       default, b2w14c20,    2^21 words from the enable, the convergence target
+                b4w14c20, b16w14c20
+tracking_long   default               2^25 words in tracking, sign and magnitude mode, about
+                                      6 minutes each
+outlier         default               100 blocks, sign and magnitude mode
+==============  ====================  ========================================================
 
 The tests below are planned and do not exist yet.
 
 =============  =====  ===============================================================  =======
 Test           Level  Checks                                                           Finding
 =============  =====  ===============================================================  =======
-bandwidth      top    closed loop with bandwidth mismatch alone                        R1
-tracking_long  top    long run in the tracking gear, common mode of each field held    R12
 irq_causes     top    each interrupt cause alone, W1C at the edge that sets the        none
                       cause, CLEAR_COUNTERS at the edge of an increment
 coverage       all    cover points of section 4, line and branch coverage (Verilator)  none
@@ -270,9 +325,10 @@ listed below. "In CI" means the test is in ``regress.list`` or ``unit.list``.
 =====  ===============================================================  ===========================
 Id     Covering test or run                                             State
 =====  ===============================================================  ===========================
-R1     ``make gate`` (K, G and S reach their least-squares values, B    unit in CI, gate not in CI,
-       where D is above its threshold, B sign cases unresolved within   top test planned
-       2^21 words), ``chg_error_tb`` (eB bit for bit)
+R1     ``make gate`` (K, G and S reach their least-squares values, B    unit and top in CI (top
+       where D is above its threshold, B sign cases unresolved within   test a known failure),
+       2^21 words), ``chg_error_tb`` (eB bit for bit), ``bandwidth``    gate not in CI
+       (B to its least-squares value, K, G and S held)
 R2     ``r2_gain`` and the error checks of ``chg_error_tb``             in CI
 R3     ``make gate`` single tone, spur at or below the optimum          not in CI
 R4     ``chg_adapt_tb``, the + + - - pattern settles with UP_RUN 3      in CI
@@ -283,7 +339,8 @@ R8     ``r8_offset``, worst-case offsets converge with no revert        in CI
 R9     ``r9_revert``, a revert in each gear with the default bounds     in CI
 R10    ``make gate`` at 2, 8 and 16 lanes, B follows the sign of D      not in CI
 R11    ``make gate`` level sweep and ``chg_error_tb``                   unit in CI, gate not in CI
-R12    ``chg_adapt_tb``, negative targets held with leakage             unit in CI, top test planned
+R12    ``chg_adapt_tb``, negative targets held with leakage,            unit and top in CI (top
+       ``tracking_long`` and ``outlier`` (common mode held)             tests known failures)
 R13    ``r13_clamp`` and ``make formal`` (proved at b2w8c14)            top in CI, formal not in CI
 S1     ``s1_coherent`` and the coherent case of ``make gate``           top in CI, gate not in CI
 S2     ``chg_adapt_tb`` (B negated by the sign of D), ``make gate``     unit in CI, gate not in CI
