@@ -69,16 +69,17 @@
   // except where a clamp limits a lane. Sums over the lanes are compared, so
   // the bound is LANES. The others' sums follow an outlier lane (lane
   // cm_outlier) by at most delta/LANES + 1 LSB per lane.
-  longint cm_base       [NUM_FIELDS];
-  longint cm_base_other [NUM_FIELDS];
-  longint cm_delta      [NUM_FIELDS];
-  longint cm_worst      [NUM_FIELDS];
+  longint cm_base        [NUM_FIELDS];
+  longint cm_base_other  [NUM_FIELDS];
+  longint cm_delta       [NUM_FIELDS];
+  longint cm_worst       [NUM_FIELDS];
   real    cm_worst_other [NUM_FIELDS];
-  int     cm_fails      [NUM_FIELDS];
+  int     cm_fails       [NUM_FIELDS];
   int     cm_other_fails [NUM_FIELDS];
   int     cm_outlier = -1;
   int     cm_checks;
   int     cm_clamped;
+  int     cm_next_block;
   bit     cm_rebase_next;
 
   function automatic longint field_sum(chg_bank_t bank, int field, int skip = -1);
@@ -138,6 +139,7 @@
 
   function automatic void cm_start(chg_bank_t bank, int outlier);
     cm_outlier     = outlier;
+    cm_next_block  = blk_index + 1;
     cm_checks      = 0;
     cm_clamped     = 0;
     cm_rebase_next = 1'b0;
@@ -153,7 +155,8 @@
   // One block: the previous block's update is in the active bank after this
   // block's swap point, and this block's verdict follows its window.
   task automatic cm_block(output bit [31:0] verdict);
-    wait_block_start();
+    wait_block_index(cm_next_block);
+    cm_next_block = blk_index + 1;
     wait_edge(blk_start + 3);
     if (cm_rebase_next) cm_rebase(s_active);
     else cm_check(s_active, blk_index);
@@ -373,6 +376,7 @@
     int        hot;
     real       others;
     real       distance;
+    string     mode;
     bit [31:0] verdict;
     chg_bank_t bank;
     block_log2 = 0;
@@ -382,7 +386,7 @@
     void'($value$plusargs("magnitude=%d", magnitude));
 
     front_setup();
-    hot         = $urandom_range(L - 1);
+    hot               = $urandom_range(L - 1);
     cm_delta[FIELD_K] = longint'(4) << KF;
     cm_delta[FIELD_G] = longint'(0.01 * field_scale(FIELD_G));
     cm_delta[FIELD_S] = longint'(0.002 * field_scale(FIELD_S));
@@ -398,9 +402,9 @@
     cm_start(bank, hot);
     expect_write(ADDR_CTRL, CTRL_ENABLE | (magnitude ? CTRL_MAGNITUDE : 0), 1'b0);
     watchdog_limit = edge_count + 2 * (blocks + 2) * ((longint'(1) << 16) + GUARD_WORDS);
+    mode = magnitude ? "magnitude" : "sign";
     $display("outlier: lane %0d at K %0d, G %0d, S %0d, B %0d LSB, %s mode", hot,
-             cm_delta[FIELD_K], cm_delta[FIELD_G], cm_delta[FIELD_S], cm_delta[FIELD_B],
-             magnitude ? "magnitude" : "sign");
+             cm_delta[FIELD_K], cm_delta[FIELD_G], cm_delta[FIELD_S], cm_delta[FIELD_B], mode);
 
     // the last check sees the update of block blocks - 1
     for (int b = 0; b <= blocks; b++) cm_block(verdict);
