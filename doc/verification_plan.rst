@@ -184,10 +184,10 @@ r8_offset       default, b16w14c20,  largest offsets of opposite signs on two la
                 b2w14c20             guard: error down 20 dB, no revert, K at each offset
 bandwidth       default, b2w14c20,   lanes that differ only in the symmetric outer tap of their      R1
                 b16w14c20            front end (up to 0.3%) on colored noise, enabled from reset,
-                                     80 blocks of 2^12 words: the bank less its lane mean matches
-                                     the least-squares bank of the input (B within 10% of the
-                                     largest B deviation, G and S within 25% of it, K within 1/4
-                                     output LSB), no revert
+                                     337920 words in blocks of 2^12: the bank less its lane mean
+                                     matches the least-squares bank of the input (B within 10% of
+                                     the largest B deviation, G and S within 25% of it, K within
+                                     1/4 output LSB), no revert
 tracking_long   default, b2w14c20,   mixed mismatch on colored noise from reset into tracking,       R12
                 b16w14c20            blocks of 2^10 words, 2^18 or 2^19 words in tracking, sign
                                      and magnitude mode: after every update the all-lane mean of
