@@ -103,8 +103,8 @@ of reset and the per-block sequence is not running. A read returns the
 register contents of the acting cycle, and a write takes effect at the end of
 the acting cycle. ``pready`` is high in the next cycle, together with
 ``prdata`` and ``pslverr``, and the transfer ends there. The per-block
-sequence runs for 2*L + 32 cycles once per block, so a transfer waits at most
-2*L + 33 cycles.
+sequence runs for 3*L + 34 cycles once per block, so a transfer waits at most
+3*L + 35 cycles.
 
 ``pprot`` is ignored. A write must have ``pstrb`` equal to 4'b1111. Reserved
 bits read as zero and ignore writes. Signed fields narrower than 32 bits are
@@ -152,8 +152,8 @@ Address    Name             Access  Contents
 0x024      QUAL             RW      qualifier settings
 0x028      CLIP_LIMIT       RW      clipping freeze limit
 0x02C      GUARD            RW      guard and gear settings
-0x040      GEAR_ACQ         RW      acquisition gear, 7 words
-0x060      GEAR_TRK         RW      tracking gear, 7 words
+0x040      GEAR_ACQ         RW      acquisition gear, 8 words
+0x060      GEAR_TRK         RW      tracking gear, 8 words
 0x080      COUNTERS         RO      12 event counters
 0x0C0      CLAMP            RW      staged clamps, 8 words
 0x0E0      CLAMP_FORCE      RO      clamps in force, 8 words
@@ -282,8 +282,8 @@ GUARD       31:16    ACQ_UPDATES      64     updates before tracking
 5.9 GEAR_ACQ (0x040) and GEAR_TRK (0x060), RW
 ---------------------------------------------
 
-Each gear has seven words. Offset 0x1C of each gear is not mapped. The reset
-values of the default build are given below.
+Each gear has eight words. The reset values of the default build are given
+below.
 
 ======  =======  ============  =========  =========  ==========================
 Offset  Bits     Field         ACQ reset  TRK reset  Use
@@ -305,11 +305,23 @@ Offset  Bits     Field         ACQ reset  TRK reset  Use
 0x10    20:16    Q_INIT        0          0
 0x14    31:0     GOOD_BOUND    L<<(C-1)   L<<(C-1)   guard metric bound
 0x18    31:0     REVERT_BOUND  L<<(C+2)   L<<(C+2)   guard metric bound
+0x1C    4:0      SHIFT_MIN     1          2          magnitude-mode shift of K
+0x1C    7:5      SHIFT_SPAN    3          0
+0x1C    12:8     SHIFT_MIN     5          13         magnitude-mode shift of G
+0x1C    15:13    SHIFT_SPAN    7          0
+0x1C    20:16    SHIFT_MIN     8          9          magnitude-mode shift of S
+0x1C    23:21    SHIFT_SPAN    3          0
+0x1C    28:24    SHIFT_MIN     8          16         magnitude-mode shift of B
+0x1C    31:29    SHIFT_SPAN    7          0
 ======  =======  ============  =========  =========  ==========================
 
 In other builds the step bounds of G, S and B are those of the default build
 plus C - 18, and all step bounds are limited to 0 to C - 2. BLOCK_LOG2,
-UP_RUN, LEAK_SHIFT and the step bounds of K are the same in every build.
+UP_RUN, LEAK_SHIFT, the step bounds of K and the word at 0x1C are the same in
+every build. In magnitude mode the step state of each field runs from
+SHIFT_MIN to SHIFT_MIN + SHIFT_SPAN (limited to 31) instead of Q_MIN to Q_MAX,
+and starts at SHIFT_MIN where sign mode starts at Q_INIT (design specification,
+section 6.2).
 
 5.10 COUNTERS (0x080 to 0x0AC, RO)
 ----------------------------------

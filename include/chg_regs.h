@@ -126,7 +126,8 @@
 #define CHG_GEAR_STEP_B             0x10u
 #define CHG_GEAR_GOOD_BOUND         0x14u
 #define CHG_GEAR_REVERT_BOUND       0x18u
-#define CHG_GEAR_WORDS              7u
+#define CHG_GEAR_MAG                0x1Cu
+#define CHG_GEAR_WORDS              8u
 #define CHG_GEAR_STEP(field)        (0x04u + 4u * (unsigned)(field))
 
 #define CHG_GEAR_BLOCK_LOG2_SHIFT   0
@@ -142,6 +143,12 @@
 #define CHG_GEAR_Q_MAX_MASK         0x00001F00u
 #define CHG_GEAR_Q_INIT_SHIFT       16
 #define CHG_GEAR_Q_INIT_MASK        0x001F0000u
+
+/* GEAR MAG, one byte per field (K, G, S, B from the lowest) */
+#define CHG_GEAR_MAG_SHIFT(field)   (8 * (int)(field))
+#define CHG_GEAR_MAG_MIN_MASK       0x1Fu
+#define CHG_GEAR_MAG_SPAN_SHIFT     5
+#define CHG_GEAR_MAG_SPAN_MASK      0xE0u
 
 #define CHG_BLOCK_LOG2_MIN          8u
 #define CHG_BLOCK_LOG2_MAX          24u

@@ -16,6 +16,7 @@ module chg_adapt #(
     input  verdict_t                  verdict,
     input  err_t                      err,
     input  bank_t                     active,
+    input  bank_t                     shadow,
     input  clamp_t                    clamp_force,
     input  chg_pkg::gear_cfg_t [ 1:0] gear_cfg,
     input  logic                      magnitude,
@@ -42,6 +43,7 @@ module chg_adapt #(
   localparam int EXP_W = $clog2(EXP_MAX + 1);
   localparam int RAW_EXP_W = ((Q_W > POS_W) ? Q_W : POS_W) + 2;
   localparam int WR_DELAY = 5;  // err cycle to eng_wr cycle
+  localparam int HOLD_DELAY = WR_DELAY + chg_pkg::hold_len(CFG);  // err cycle to last hold write
 
   localparam logic GEAR_ACQ = 1'b0;
   localparam logic GEAR_TRK = 1'b1;
@@ -52,9 +54,14 @@ module chg_adapt #(
   typedef logic signed [COEF_W-1:0] coef_t;
   typedef logic signed [VALUE_W-1:0] value_t;
   typedef logic signed [RAW_EXP_W-1:0] raw_exp_t;
+  typedef logic signed [COEF_W:0] change_t;
 
-  function automatic raw_exp_t e_ref(int field);
-    return raw_exp_t'((field == chg_pkg::FIELD_K) ? chg_pkg::E_REF_K : chg_pkg::E_REF_TAP);
+  localparam logic [Q_W:0] Q_TOP = {1'b0, {Q_W{1'b1}}};
+
+  function automatic logic [Q_W-1:0] shift_top(chg_pkg::mag_cfg_t mag);
+    logic [Q_W:0] top;
+    top = {1'b0, mag.shift_min} + (Q_W + 1)'(mag.shift_span);
+    return (top > Q_TOP) ? Q_W'(Q_TOP) : top[Q_W-1:0];
   endfunction
 
   // fields that only other units use
@@ -131,13 +138,23 @@ module chg_adapt #(
   logic [RUN_W:0] up_run;
   logic [Q_W-1:0] q_min[FIELDS];
   logic [Q_W-1:0] q_max[FIELDS];
+  logic [Q_W-1:0] q_acq_init[FIELDS];
+  logic [Q_W-1:0] q_trk_init[FIELDS];
 
   assign up_run_cfg = gear_cfg[gear].up_run;
   assign up_run     = (up_run_cfg == '0) ? RUN_ONE : {1'b0, up_run_cfg};
 
+  // In magnitude mode q holds the right shift of the error, within the
+  // gear's own shift bounds, and a new run starts from the largest step.
   for (genvar field = 0; field < FIELDS; field++) begin : g_bounds
-    assign q_min[field] = gear_cfg[gear].step[field].q_min;
-    assign q_max[field] = gear_cfg[gear].step[field].q_max;
+    assign q_min[field] = magnitude ? gear_cfg[gear].mag[field].shift_min :
+        gear_cfg[gear].step[field].q_min;
+    assign q_max[field] = magnitude ? shift_top(gear_cfg[gear].mag[field]) :
+        gear_cfg[gear].step[field].q_max;
+    assign q_acq_init[field] = magnitude ? gear_cfg[GEAR_ACQ].mag[field].shift_min :
+        gear_cfg[GEAR_ACQ].step[field].q_init;
+    assign q_trk_init[field] = magnitude ? gear_cfg[GEAR_TRK].mag[field].shift_min :
+        gear_cfg[GEAR_TRK].step[field].q_init;
   end
 
   // step state, one entry per lane and field
@@ -153,6 +170,9 @@ module chg_adapt #(
   logic                                      skip       [FIELDS];
   logic                                      update     [FIELDS];
   logic   [  Q_W-1:0]                        q_old      [FIELDS];
+  logic   [  Q_W-1:0]                        q_base     [FIELDS];
+  logic                                      q_up       [FIELDS];
+  logic                                      q_down     [FIELDS];
   logic   [  Q_W-1:0]                        q_new      [FIELDS];
   logic                                      last_down  [FIELDS];
   logic                                      last_known [FIELDS];
@@ -184,6 +204,13 @@ module chg_adapt #(
       update[field] = err.valid && block_qualified && !skip[field];
 
       q_old[field] = step_q[err.lane][field];
+      if (q_old[field] > q_max[field]) begin
+        q_base[field] = q_max[field];
+      end else if (q_old[field] < q_min[field]) begin
+        q_base[field] = q_min[field];
+      end else begin
+        q_base[field] = q_old[field];
+      end
       last_down[field] = step_down[err.lane][field];
       last_known[field] = step_known[err.lane][field];
       run_inc[field] = {1'b0, step_run[err.lane][field]} + RUN_ONE;
@@ -192,12 +219,16 @@ module chg_adapt #(
       raise[field] = last_known[field] && (move_down[field] == last_down[field])
           && (run_inc[field] >= up_run);
 
-      if (lower[field]) begin
-        q_new[field] = (q_old[field] > q_min[field]) ? q_old[field] - Q_W'(1) : q_min[field];
-      end else if (raise[field]) begin
-        q_new[field] = (q_old[field] < q_max[field]) ? q_old[field] + Q_W'(1) : q_max[field];
+      // a smaller step is a lower q in sign mode and a larger shift in magnitude mode
+      q_up[field]   = magnitude ? lower[field] : raise[field];
+      q_down[field] = magnitude ? raise[field] : lower[field];
+
+      if (q_down[field]) begin
+        q_new[field] = (q_base[field] > q_min[field]) ? q_base[field] - Q_W'(1) : q_min[field];
+      end else if (q_up[field]) begin
+        q_new[field] = (q_base[field] < q_max[field]) ? q_base[field] + Q_W'(1) : q_max[field];
       end else begin
-        q_new[field] = q_old[field];
+        q_new[field] = q_base[field];
       end
 
       if (last_known[field] && !lower[field] && !raise[field]) begin
@@ -227,8 +258,7 @@ module chg_adapt #(
     end else if (restart || promote) begin
       for (int lane = 0; lane < LANES; lane++) begin
         for (int field = 0; field < FIELDS; field++) begin
-          step_q[lane][field] <= restart ? gear_cfg[GEAR_ACQ].step[field].q_init :
-              gear_cfg[GEAR_TRK].step[field].q_init;
+          step_q[lane][field] <= restart ? q_acq_init[field] : q_trk_init[field];
           step_known[lane][field] <= 1'b0;
           step_run[lane][field] <= '0;
         end
@@ -303,7 +333,7 @@ module chg_adapt #(
   always_comb begin
     for (int field = 0; field < FIELDS; field++) begin
       if (magnitude) begin
-        raw_exp[field] = raw_exp_t'(s1_q[field]) + raw_exp_t'(lead_position[field]) - e_ref(field);
+        raw_exp[field] = raw_exp_t'(lead_position[field]) - raw_exp_t'(s1_q[field]);
       end else begin
         raw_exp[field] = raw_exp_t'(s1_q[field]);
       end
@@ -374,6 +404,7 @@ module chg_adapt #(
   logic   [LANE_W-1:0] s3_lane;
   logic                s3_skip  [FIELDS];
   value_t              s3_value [FIELDS];
+  coef_t               s3_coef  [FIELDS];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -391,6 +422,7 @@ module chg_adapt #(
     s3_lane <= s2_lane;
     for (int field = 0; field < FIELDS; field++) begin
       s3_skip[field] <= s2_skip[field];
+      s3_coef[field] <= s2_coef[field];
       if (s2_skip[field]) begin
         s3_value[field] <= base[field];
       end else if (s2_down[field]) begin
@@ -436,6 +468,7 @@ module chg_adapt #(
   logic   [LANE_W-1:0] s4_lane;
   logic                s4_skip  [FIELDS];
   value_t              s4_value [FIELDS];
+  coef_t               s4_coef  [FIELDS];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -454,32 +487,72 @@ module chg_adapt #(
     for (int field = 0; field < FIELDS; field++) begin
       s4_skip[field]  <= s3_skip[field];
       s4_value[field] <= leaked[field];
+      s4_coef[field]  <= s3_coef[field];
     end
   end
+
+  // ==========================================================================
+  // Common-mode hold
+  // ==========================================================================
+
+  logic                           hold_valid;
+  logic                           hold_write;
+  logic                           hold_last;
+  logic                           hold_busy;
+  logic [LANE_W-1:0]              hold_lane;
+  logic [FIELDS-1:0][VALUE_W-1:0] hold_value;
+  logic [FIELDS-1:0][COEF_W:0]    change;
+
+  chg_adapt_hold #(
+      .CFG   (CFG),
+      .bank_t(bank_t)
+  ) u_hold (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .restart     (restart),
+      .change_valid(s4_valid),
+      .change_last (s4_last),
+      .change_write(s4_write),
+      .change      (change),
+      .shadow      (shadow),
+      .hold_valid  (hold_valid),
+      .hold_write  (hold_write),
+      .hold_last   (hold_last),
+      .hold_lane   (hold_lane),
+      .hold_value  (hold_value),
+      .busy        (hold_busy)
+  );
 
   // ==========================================================================
   // Clamps and shadow write (stage 5)
   // ==========================================================================
 
+  // The hold pass shares the clamps, because it never meets a lane update.
+  value_t clamp_in [FIELDS];
+  logic   clamp_skip[FIELDS];
   value_t clamp_min[FIELDS];
   value_t clamp_max[FIELDS];
   coef_t  result   [FIELDS];
 
   always_comb begin
     for (int field = 0; field < FIELDS; field++) begin
-      clamp_min[field] = value_t'(coef_t'(clamp_force[field].min));
-      clamp_max[field] = value_t'(coef_t'(clamp_force[field].max));
+      clamp_in[field]   = hold_valid ? value_t'(hold_value[field]) : s4_value[field];
+      clamp_skip[field] = !hold_valid && s4_skip[field];
+      clamp_min[field]  = value_t'(coef_t'(clamp_force[field].min));
+      clamp_max[field]  = value_t'(coef_t'(clamp_force[field].max));
 
       // a skipped field passes the active value unchanged
-      if (s4_skip[field]) begin
-        result[field] = coef_t'(s4_value[field]);
-      end else if (s4_value[field] > clamp_max[field] || clamp_min[field] > clamp_max[field]) begin
+      if (clamp_skip[field]) begin
+        result[field] = coef_t'(clamp_in[field]);
+      end else if (clamp_in[field] > clamp_max[field] || clamp_min[field] > clamp_max[field]) begin
         result[field] = coef_t'(clamp_max[field]);
-      end else if (s4_value[field] < clamp_min[field]) begin
+      end else if (clamp_in[field] < clamp_min[field]) begin
         result[field] = coef_t'(clamp_min[field]);
       end else begin
-        result[field] = coef_t'(s4_value[field]);
+        result[field] = coef_t'(clamp_in[field]);
       end
+
+      change[field] = change_t'(result[field]) - change_t'(s4_coef[field]);
     end
   end
 
@@ -491,13 +564,13 @@ module chg_adapt #(
       wr_last <= 1'b0;
       done    <= 1'b0;
     end else begin
-      eng_wr.valid  <= s4_valid && s4_write;
-      eng_wr.lane   <= s4_lane;
+      eng_wr.valid  <= hold_valid ? hold_write : s4_valid && s4_write;
+      eng_wr.lane   <= hold_valid ? hold_lane : s4_lane;
       eng_wr.coef.k <= result[chg_pkg::FIELD_K];
       eng_wr.coef.g <= result[chg_pkg::FIELD_G];
       eng_wr.coef.s <= result[chg_pkg::FIELD_S];
       eng_wr.coef.b <= result[chg_pkg::FIELD_B];
-      wr_last       <= s4_valid && s4_last;
+      wr_last       <= hold_last;
       done          <= wr_last;
     end
   end
@@ -513,11 +586,11 @@ module chg_adapt #(
 
   logic busy;
 
-  assign busy = s1_valid || s2_valid || s3_valid || s4_valid || wr_last;
+  assign busy = s1_valid || s2_valid || s3_valid || s4_valid || hold_busy || wr_last;
 
   // expected lanes of the error stream and of the shadow writes
   logic [LANE_W:0] err_expect;
-  logic [LANE_W:0] wr_expect;
+  logic [LANE_W+1:0] wr_expect;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -556,13 +629,24 @@ module chg_adapt #(
 
   a_done_timing :
   assert property (@(posedge clk) disable iff (check_off)
-                   err.valid && err.last |-> ##(WR_DELAY + 1) done)
+                   err.valid && err.last |-> ##(HOLD_DELAY + 1) done)
   else $error("chg_adapt: done late");
 
+  // cycles left until the done of the block in flight
+  logic [5:0] done_wait;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_wait <= '0;
+    end else if (err.valid && err.last) begin
+      done_wait <= 6'(HOLD_DELAY + 1);
+    end else if (done_wait != '0) begin
+      done_wait <= done_wait - 1'b1;
+    end
+  end
+
   a_done_single :
-  assert property (@(posedge clk) disable iff (check_off) done |-> $past(
-      err.valid && err.last, WR_DELAY + 1
-  ))
+  assert property (@(posedge clk) disable iff (check_off) done |-> done_wait == 6'd1)
   else $error("chg_adapt: done without a last lane");
 
   a_write_qualified :
@@ -571,13 +655,13 @@ module chg_adapt #(
 
   a_write_order :
   assert property (@(posedge clk) disable iff (check_off)
-                   eng_wr.valid |-> (LANE_W + 1)'(eng_wr.lane) == wr_expect)
+                   eng_wr.valid |-> eng_wr.lane == wr_expect[LANE_W-1:0])
   else $error("chg_adapt: shadow lanes out of order");
 
   a_write_count :
   assert property (@(posedge clk) disable iff (check_off)
-                   done |-> wr_expect == (block_qualified ? (LANE_W + 1)'(LANES) : '0))
-  else $error("chg_adapt: lanes of a block not written exactly once");
+                   done |-> wr_expect == (block_qualified ? (LANE_W + 2)'(2 * LANES) : '0))
+  else $error("chg_adapt: lanes of a block not written once by the update and once by the hold");
 
   a_clamp_k :
   assert property (@(posedge clk) disable iff (check_off)

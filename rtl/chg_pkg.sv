@@ -50,6 +50,8 @@ package chg_pkg;
   localparam int NUM_CAUSES     = 9;
   localparam int SNAP_DELAY     = 4;
   localparam int SEQ_EXTRA      = 32;
+  localparam int HOLD_EXTRA     = 2;
+  localparam int SPAN_W         = 3;
 
   // coefficient fields, in bank order
   localparam int FIELD_K = 0;
@@ -75,10 +77,6 @@ package chg_pkg;
   localparam int CAUSE_OVERRANGE   = 6;
   localparam int CAUSE_STREAM_GAP  = 7;
   localparam int CAUSE_OUT_SAT     = 8;
-
-  // magnitude-mode reference exponents
-  localparam int E_REF_K   = 1;
-  localparam int E_REF_TAP = 5;
 
   // ==========================================================================
   // Derived widths
@@ -132,8 +130,14 @@ package chg_pkg;
     return cfg.width + MEAN_FRAC + 1;
   endfunction
 
+  // common-mode hold pass, one lane a cycle after the updates
+  function automatic int hold_len(chg_cfg_t cfg);
+    return cfg.lanes + HOLD_EXTRA;
+  endfunction
+
   function automatic int seq_len(chg_cfg_t cfg);
-    return 2 * cfg.lanes + SEQ_EXTRA;
+    return 2 * cfg.lanes + SEQ_EXTRA
+        + hold_len(cfg);
   endfunction
 
   function automatic int metric_w(chg_cfg_t cfg);
@@ -151,10 +155,16 @@ package chg_pkg;
   } step_cfg_t;
 
   typedef struct packed {
+    logic [Q_W-1:0]    shift_min;
+    logic [SPAN_W-1:0] shift_span;
+  } mag_cfg_t;
+
+  typedef struct packed {
     logic [SHIFT_W-1:0]                 block_log2;
     logic [RUN_W-1:0]                   up_run;
     logic [SHIFT_W-1:0]                 leak_shift;
     step_cfg_t [NUM_FIELDS-1:0]         step;
+    mag_cfg_t [NUM_FIELDS-1:0]          mag;
     logic [BOUND_W-1:0]                 good_bound;
     logic [BOUND_W-1:0]                 revert_bound;
   } gear_cfg_t;
@@ -217,6 +227,12 @@ package chg_pkg;
   localparam int TRK_UP_RUN_RESET     = 3;
   localparam int LEAK_SHIFT_RESET     = 0;
 
+  // Magnitude-mode shift bounds (shift_min, shift_span) for K, G, S and B.
+  // The error and the coefficient scale alike with the build, so one set
+  // serves every build.
+  localparam int MAG_ACQ_RESET[NUM_FIELDS][2] = '{'{1, 3}, '{5, 7}, '{8, 3}, '{8, 7}};
+  localparam int MAG_TRK_RESET[NUM_FIELDS][2] = '{'{2, 0}, '{13, 0}, '{9, 0}, '{16, 0}};
+
   function automatic logic [Q_W-1:0] step_limit(chg_cfg_t cfg, int value);
     int limited;
     limited = value;
@@ -242,6 +258,10 @@ package chg_pkg;
     gear.leak_shift = SHIFT_W'(LEAK_SHIFT_RESET);
     for (int field = 0; field < NUM_FIELDS; field++) begin
       gear.step[field] = step_reset(cfg, tracking, field);
+    end
+    for (int field = 0; field < NUM_FIELDS; field++) begin
+      gear.mag[field].shift_min  = Q_W'(tracking ? MAG_TRK_RESET[field][0] : MAG_ACQ_RESET[field][0]);
+      gear.mag[field].shift_span = SPAN_W'(tracking ? MAG_TRK_RESET[field][1] : MAG_ACQ_RESET[field][1]);
     end
     gear.good_bound   = BOUND_W'(cfg.lanes) << (err_frac(cfg) - 5);
     gear.revert_bound = BOUND_W'(cfg.lanes) << (err_frac(cfg) - 2);

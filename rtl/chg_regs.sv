@@ -82,7 +82,7 @@ module chg_regs #(
   localparam int BANK_WINDOW_LOG2 = 8;
 
   // mapped words of each window
-  localparam int GEAR_WORDS = 7;
+  localparam int GEAR_WORDS = 8;
   localparam int CLAMP_WORDS = 2 * NUM_FIELDS;
   localparam int STAT_GLOBAL_WORDS = 7;
   localparam int STAT_LANE_WORDS = 10;
@@ -125,12 +125,16 @@ module chg_regs #(
   localparam int GEAR_WORD_STEP = 1;  // first of NUM_FIELDS
   localparam int GEAR_WORD_GOOD = 5;
   localparam int GEAR_WORD_REVERT = 6;
+  localparam int GEAR_WORD_MAG = 7;
   localparam int GEAR_BLOCK_LOG2_LSB = 0;
   localparam int GEAR_UP_RUN_LSB = 8;
   localparam int GEAR_LEAK_SHIFT_LSB = 16;
   localparam int STEP_Q_MIN_LSB = 0;
   localparam int STEP_Q_MAX_LSB = 8;
   localparam int STEP_Q_INIT_LSB = 16;
+  localparam int MAG_FIELD_W = 8;  // one byte per field, K in the lowest
+  localparam int MAG_SHIFT_MIN_LSB = 0;
+  localparam int MAG_SHIFT_SPAN_LSB = 5;
 
   // statistics words
   localparam int STAT_CROSS_MINUS = 0;
@@ -401,6 +405,14 @@ module chg_regs #(
             end
             WORD_W'(GEAR_WORD_GOOD):   gear_q[decode_q.gear].good_bound <= pwdata[BOUND_W-1:0];
             WORD_W'(GEAR_WORD_REVERT): gear_q[decode_q.gear].revert_bound <= pwdata[BOUND_W-1:0];
+            WORD_W'(GEAR_WORD_MAG): begin
+              for (int field = 0; field < NUM_FIELDS; field++) begin
+                gear_q[decode_q.gear].mag[field].shift_min <=
+                    pwdata[MAG_FIELD_W*field+MAG_SHIFT_MIN_LSB+:Q_W];
+                gear_q[decode_q.gear].mag[field].shift_span <=
+                    pwdata[MAG_FIELD_W*field+MAG_SHIFT_SPAN_LSB+:SPAN_W];
+              end
+            end
             default: begin
               gear_q[decode_q.gear].step[step_index].q_min  <= pwdata[STEP_Q_MIN_LSB+:Q_W];
               gear_q[decode_q.gear].step[step_index].q_max  <= pwdata[STEP_Q_MAX_LSB+:Q_W];
@@ -596,6 +608,12 @@ module chg_regs #(
       end
       WORD_W'(GEAR_WORD_GOOD):   gear_word = REG_W'(gear_view.good_bound);
       WORD_W'(GEAR_WORD_REVERT): gear_word = REG_W'(gear_view.revert_bound);
+      WORD_W'(GEAR_WORD_MAG): begin
+        for (int field = 0; field < NUM_FIELDS; field++) begin
+          gear_word[MAG_FIELD_W*field+MAG_SHIFT_MIN_LSB+:Q_W] = gear_view.mag[field].shift_min;
+          gear_word[MAG_FIELD_W*field+MAG_SHIFT_SPAN_LSB+:SPAN_W] = gear_view.mag[field].shift_span;
+        end
+      end
       default: begin
         gear_word[STEP_Q_MIN_LSB+:Q_W]  = gear_view.step[step_index].q_min;
         gear_word[STEP_Q_MAX_LSB+:Q_W]  = gear_view.step[step_index].q_max;

@@ -225,6 +225,7 @@ module chg_tiadc #(
       .verdict    (verdict),
       .err        (err),
       .active     (active),
+      .shadow     (shadow),
       .clamp_force(clamp_force),
       .gear_cfg   (ctrl.gear),
       .magnitude  (ctrl.magnitude),

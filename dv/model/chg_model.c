@@ -14,9 +14,9 @@ __extension__ typedef __int128 wide_t;
 #define FIELDS                4
 #define GUARD_WORDS           128u
 #define SEQ_EXTRA             32
+#define HOLD_EXTRA            2
 #define MEAN_FRAC             4
-#define E_REF_K               1
-#define E_REF_TAP             5
+#define Q_TOP                 31
 #define BAD_RUN_MAX           15u
 #define UPDATES_MAX           0xFFFFu
 
@@ -343,7 +343,7 @@ void chg_ref_adapt_lane(int coef_w, int magnitude, int b_freeze, int d_negative,
 
   for (field = 0; field < FIELDS; field++) {
     int       e = error[field];
-    int       dir, q_next, run_next, exponent;
+    int       dir, q_base, q_next, run_next, exponent, smaller, larger;
     long long v;
 
     if (e == 0 || (field == (int)CHG_FIELD_B && b_freeze)) {
@@ -356,29 +356,30 @@ void chg_ref_adapt_lane(int coef_w, int magnitude, int b_freeze, int d_negative,
     if (field == (int)CHG_FIELD_B && d_negative)
       dir = -dir;
 
-    /* step state */
-    if (last[field] == 0) {
-      q_next   = q[field];
-      run_next = 0;
-    } else if (dir != last[field]) {
-      q_next   = q[field] - 1 > q_min[field] ? q[field] - 1 : q_min[field];
-      run_next = 0;
-    } else if (run[field] + 1 >= run_limit) {
-      q_next   = q[field] + 1 < q_max[field] ? q[field] + 1 : q_max[field];
-      run_next = 0;
-    } else {
-      q_next   = q[field];
-      run_next = run[field] + 1;
-    }
+    /* step state, q brought into the bounds of the mode first */
+    q_base = q[field];
+    if (q_base > q_max[field])
+      q_base = q_max[field];
+    else if (q_base < q_min[field])
+      q_base = q_min[field];
+
+    smaller = last[field] != 0 && dir != last[field];
+    larger  = last[field] != 0 && dir == last[field] && run[field] + 1 >= run_limit;
+    run_next = last[field] != 0 && !smaller && !larger ? run[field] + 1 : 0;
+
+    /* in magnitude mode q is a right shift, so a smaller step raises it */
+    if (magnitude ? larger : smaller)
+      q_next = q_base > q_min[field] ? q_base - 1 : q_min[field];
+    else if (magnitude ? smaller : larger)
+      q_next = q_base < q_max[field] ? q_base + 1 : q_max[field];
+    else
+      q_next = q_base;
     q[field]    = q_next;
     run[field]  = run_next;
     last[field] = dir;
 
     /* increment exponent */
-    exponent = q_next;
-    if (magnitude)
-      exponent += leading_one(magnitude_of(e))
-                - (field == (int)CHG_FIELD_K ? E_REF_K : E_REF_TAP);
+    exponent = magnitude ? leading_one(magnitude_of(e)) - q_next : q_next;
     exponent = (int)limit(exponent, 0, coef_w - 2);
 
     /* new value */
@@ -387,6 +388,19 @@ void chg_ref_adapt_lane(int coef_w, int magnitude, int b_freeze, int d_negative,
       v -= sign_of(v) * ((v < 0 ? -v : v) >> leak_shift);
     value[field] = (int)limit(v, clamp_min[field], clamp_max[field]);
   }
+}
+
+int chg_ref_hold(int lanes, long long change_sum, int *carry)
+{
+  int       lane_bits = 0;
+  long long rounded, correction;
+
+  while ((1 << lane_bits) < lanes)
+    lane_bits++;
+  rounded    = change_sum + *carry + lanes / 2;
+  correction = (long long)shift_down(rounded, lane_bits);
+  *carry     = (int)(rounded - correction * lanes) - lanes / 2;
+  return (int)correction;
 }
 
 /* ============================================================================
@@ -434,6 +448,8 @@ struct gear {
   unsigned q_min[FIELDS];
   unsigned q_max[FIELDS];
   unsigned q_init[FIELDS];
+  unsigned shift_min[FIELDS];
+  unsigned shift_span[FIELDS];
   unsigned good_bound;
   unsigned revert_bound;
 };
@@ -494,6 +510,7 @@ struct chg_model {
   int      q[LANES_MAX][FIELDS];
   int      last[LANES_MAX][FIELDS];
   int      run[LANES_MAX][FIELDS];
+  int      carry[FIELDS];
   int      gear;
   unsigned update_count;
   int      armed;
@@ -577,6 +594,21 @@ static const int step_trk_base[FIELDS][3] = {
   { 0,  0, 0 }
 };
 
+/* magnitude-mode SHIFT_MIN and SHIFT_SPAN of K, G, S and B, every build */
+static const int mag_acq_reset[FIELDS][2] = {
+  { 1, 3 },
+  { 5, 7 },
+  { 8, 3 },
+  { 8, 7 }
+};
+
+static const int mag_trk_reset[FIELDS][2] = {
+  {  2, 0 },
+  { 13, 0 },
+  {  9, 0 },
+  { 16, 0 }
+};
+
 /* The tap fields move with the coefficient width, K does not. */
 static unsigned step_reset(const struct chg_model *m, int tracking, int field, int which)
 {
@@ -597,19 +629,30 @@ static void gear_reset(struct chg_model *m, struct gear *gear, int tracking)
     gear->q_min[field]  = step_reset(m, tracking, field, 0);
     gear->q_max[field]  = step_reset(m, tracking, field, 1);
     gear->q_init[field] = step_reset(m, tracking, field, 2);
+    gear->shift_min[field]  = (unsigned)(tracking ? mag_trk_reset : mag_acq_reset)[field][0];
+    gear->shift_span[field] = (unsigned)(tracking ? mag_trk_reset : mag_acq_reset)[field][1];
   }
   gear->good_bound   = (unsigned)m->lanes << (m->coef_w - 1);
   gear->revert_bound = (unsigned)m->lanes << (m->coef_w + 2);
 }
 
+static int shift_max(const struct gear *gear, int field)
+{
+  int top = (int)(gear->shift_min[field] + gear->shift_span[field]);
+
+  return top > Q_TOP ? Q_TOP : top;
+}
+
+/* A new run starts from the largest step of the mode in use. */
 static void enter_gear(struct chg_model *m, int gear)
 {
+  const struct gear *next = &m->gears[gear];
   int lane, field;
 
   m->gear = gear;
   for (lane = 0; lane < LANES_MAX; lane++) {
     for (field = 0; field < FIELDS; field++) {
-      m->q[lane][field]    = (int)m->gears[gear].q_init[field];
+      m->q[lane][field]    = (int)(m->magnitude ? next->shift_min[field] : next->q_init[field]);
       m->last[lane][field] = 0;
       m->run[lane][field]  = 0;
     }
@@ -628,7 +671,7 @@ void chg_model_reset(void *handle)
   m->lanes   = lanes;
   m->width   = width;
   m->coef_w  = coef_w;
-  m->seq_len = 2 * lanes + SEQ_EXTRA;
+  m->seq_len = 2 * lanes + SEQ_EXTRA + lanes + HOLD_EXTRA;
 
   gear_reset(m, &m->gears[0], 0);
   gear_reset(m, &m->gears[1], 1);
@@ -811,6 +854,15 @@ static unsigned read_gear(const struct gear *gear, unsigned word)
     return gear->good_bound;
   case 6:
     return gear->revert_bound;
+  case 7: {
+    unsigned word_value = 0u;
+    int      field;
+
+    for (field = 0; field < FIELDS; field++)
+      word_value |= (gear->shift_min[field] | gear->shift_span[field] << CHG_GEAR_MAG_SPAN_SHIFT)
+                    << CHG_GEAR_MAG_SHIFT(field);
+    return word_value;
+  }
   default:
     return gear->q_min[word - 1]  << CHG_GEAR_Q_MIN_SHIFT
          | gear->q_max[word - 1]  << CHG_GEAR_Q_MAX_SHIFT
@@ -965,6 +1017,17 @@ static void write_gear(struct gear *gear, unsigned word, unsigned data)
   case 6:
     gear->revert_bound = data;
     break;
+  case 7: {
+    int field;
+
+    for (field = 0; field < FIELDS; field++) {
+      unsigned byte = data >> CHG_GEAR_MAG_SHIFT(field);
+
+      gear->shift_min[field]  = byte & CHG_GEAR_MAG_MIN_MASK;
+      gear->shift_span[field] = (byte & CHG_GEAR_MAG_SPAN_MASK) >> CHG_GEAR_MAG_SPAN_SHIFT;
+    }
+    break;
+  }
   default:
     gear->q_min[word - 1]  = (data & CHG_GEAR_Q_MIN_MASK)  >> CHG_GEAR_Q_MIN_SHIFT;
     gear->q_max[word - 1]  = (data & CHG_GEAR_Q_MAX_MASK)  >> CHG_GEAR_Q_MAX_SHIFT;
@@ -1063,8 +1126,8 @@ static void decide(struct chg_model *m, unsigned *causes)
     int field;
 
     for (field = 0; field < FIELDS; field++) {
-      q_min[field] = (int)gear->q_min[field];
-      q_max[field] = (int)gear->q_max[field];
+      q_min[field] = (int)(m->magnitude ? gear->shift_min[field] : gear->q_min[field]);
+      q_max[field] = m->magnitude ? shift_max(gear, field) : (int)gear->q_max[field];
     }
 
     /* adaptation */
@@ -1080,6 +1143,19 @@ static void decide(struct chg_model *m, unsigned *causes)
                          error, m->active[lane], m->force_min, m->force_max,
                          q_min, q_max, (int)gear->up_run, (int)gear->leak_shift,
                          m->q[lane], m->last[lane], m->run[lane], m->shadow[lane]);
+    }
+
+    /* common-mode hold */
+    for (field = 0; field < FIELDS; field++) {
+      long long change_sum = 0;
+      int       correction;
+
+      for (lane = 0; lane < m->lanes; lane++)
+        change_sum += m->shadow[lane][field] - m->active[lane][field];
+      correction = chg_ref_hold(m->lanes, change_sum, &m->carry[field]);
+      for (lane = 0; lane < m->lanes; lane++)
+        m->shadow[lane][field] = (int)limit((long long)m->shadow[lane][field] - correction,
+                                            m->force_min[field], m->force_max[field]);
     }
 
     /* guard */
@@ -1101,6 +1177,7 @@ static void decide(struct chg_model *m, unsigned *causes)
       m->armed        = 0;
       m->bad_run      = 0u;
       m->update_count = 0u;
+      memset(m->carry, 0, sizeof m->carry);
       if (m->gear)
         *causes |= CHG_IRQ_GEAR_CHANGE;
       enter_gear(m, 0);
@@ -1339,6 +1416,7 @@ static void after_swap(struct chg_model *m, int commit, unsigned *causes)
   m->armed        = 0;
   m->bad_run      = 0u;
   m->update_count = 0u;
+  memset(m->carry, 0, sizeof m->carry);
   enter_gear(m, 0);
 }
 

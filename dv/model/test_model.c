@@ -321,15 +321,83 @@ static void test_adapt_exponent(struct bench *b)
   CHECK(b, value[0] == 4096 && value[1] == 0 && q[0] == 20 && last[0] == 1 && last[1] == 0,
         "sign mode step %d q %d", value[0], q[0]);
 
-  /* magnitude mode below zero and above C - 2 */
+  /* magnitude mode above C - 2 and below zero */
   error[0] = 1 << 20;
   error[1] = 1;
-  q[0]     = 10;
-  q[1]     = 0;
+  q[0]     = 0;
+  q[1]     = 5;
   last[0]  = 0;
   chg_ref_adapt_lane(14, 1, 0, 0, error, active, low, high, q_min, q_max, 3, 0,
                      q, last, run, value);
   CHECK(b, value[0] == 4096 && value[1] == -1, "magnitude steps %d %d", value[0], value[1]);
+
+  /* magnitude mode, the error shifted right by q */
+  error[0] = 300;
+  error[1] = 0;
+  q[0]     = 3;
+  last[0]  = 0;
+  chg_ref_adapt_lane(14, 1, 0, 0, error, active, low, high, q_min, q_max, 3, 0,
+                     q, last, run, value);
+  CHECK(b, value[0] == 32 && q[0] == 3, "magnitude step %d q %d", value[0], q[0]);
+}
+
+static void test_adapt_shift_rule(struct bench *b)
+{
+  int error[4]  = { 300, 300, 300, 300 };
+  int active[4] = { 0, 0, 0, 0 };
+  int low[4]    = { -8192, -8192, -8192, -8192 };
+  int high[4]   = { 8191, 8191, 8191, 8191 };
+  int q_min[4]  = { 2, 2, 2, 2 };
+  int q_max[4]  = { 6, 6, 6, 6 };
+  int q[4]      = { 4, 4, 9, 0 };
+  int last[4]   = { 1, 1, 0, 0 };
+  int run[4]    = { 0, 0, 0, 0 };
+  int value[4];
+
+  /* K keeps its direction (run of one ends), G reverses, S and B start out of bounds */
+  chg_ref_adapt_lane(14, 1, 0, 0, error, active, low, high, q_min, q_max, 1, 0,
+                     q, last, run, value);
+  CHECK(b, q[0] == 3 && q[1] == 5 && q[2] == 6 && q[3] == 2,
+        "magnitude shifts %d %d %d %d", q[0], q[1], q[2], q[3]);
+  CHECK(b, value[0] == 32 && value[1] == -8 && value[2] == -4 && value[3] == -64,
+        "magnitude steps %d %d %d %d", value[0], value[1], value[2], value[3]);
+
+  /* the same errors in sign mode move q the other way */
+  q[0] = 4;
+  q[1] = 4;
+  last[0] = 1;
+  last[1] = 1;
+  chg_ref_adapt_lane(14, 0, 0, 0, error, active, low, high, q_min, q_max, 1, 0,
+                     q, last, run, value);
+  CHECK(b, q[0] == 5 && q[1] == 3, "sign q %d %d", q[0], q[1]);
+}
+
+static void test_hold(struct bench *b)
+{
+  int       carry = 0, lanes, step, ok = 1;
+  long long drift = 0;
+  unsigned  state = 12345u;
+
+  CHECK(b, chg_ref_hold(8, 13, &carry) == 2 && carry == -3, "hold +13 carry %d", carry);
+  carry = 0;
+  CHECK(b, chg_ref_hold(8, -13, &carry) == -2 && carry == 3, "hold -13 carry %d", carry);
+  carry = -1;
+  CHECK(b, chg_ref_hold(2, 1, &carry) == 0 && carry == 0, "hold two lanes carry %d", carry);
+
+  /* the lane sum never drifts by LANES/2 or more */
+  for (lanes = 2; lanes <= 16; lanes *= 2) {
+    carry = 0;
+    drift = 0;
+    for (step = 0; step < 10000; step++) {
+      long long change;
+
+      state  = state * 1103515245u + 12345u;
+      change = (long long)(state >> 8) % 200001 - 100000;
+      drift += change - (long long)lanes * chg_ref_hold(lanes, change, &carry);
+      ok &= drift == carry && 2 * carry >= -lanes && 2 * carry < lanes;
+    }
+  }
+  CHECK(b, ok, "lane sum drift %lld carry %d", drift, carry);
 }
 
 /* ============================================================================
@@ -448,7 +516,7 @@ static void test_gear_reset(struct bench *b)
     const struct gear_words *build = &builds[index];
 
     bench_open(b, build->lanes, build->width, build->coef_w);
-    for (word = 0u; word < CHG_GEAR_WORDS; word++) {
+    for (word = 0u; word < CHG_GEAR_MAG / 4u; word++) {
       seen = reg_read(b, CHG_GEAR_ACQ + 4u * word);
       CHECK(b, seen == build->acq[word], "C%d GEAR_ACQ word %u 0x%X, expected 0x%X",
             build->coef_w, word, seen, build->acq[word]);
@@ -456,6 +524,26 @@ static void test_gear_reset(struct bench *b)
       CHECK(b, seen == build->trk[word], "C%d GEAR_TRK word %u 0x%X, expected 0x%X",
             build->coef_w, word, seen, build->trk[word]);
     }
+    chg_model_free(b->model);
+  }
+}
+
+/* GEAR MAG is the same on every build */
+static void test_gear_mag_reset(struct bench *b)
+{
+  static const int builds[][3] = { { 8, 12, 18 }, { 2, 8, 14 }, { 16, 14, 20 } };
+  size_t   index;
+  unsigned acq, trk;
+
+  for (index = 0; index < sizeof builds / sizeof builds[0]; index++) {
+    bench_open(b, builds[index][0], builds[index][1], builds[index][2]);
+    acq = reg_read(b, CHG_GEAR_ACQ + CHG_GEAR_MAG);
+    trk = reg_read(b, CHG_GEAR_TRK + CHG_GEAR_MAG);
+    CHECK(b, acq == 0xE868E561u && trk == 0x10090D02u, "C%d GEAR MAG 0x%X 0x%X",
+          builds[index][2], acq, trk);
+    reg_write(b, CHG_GEAR_TRK + CHG_GEAR_MAG, 0xFFFFFFFFu);
+    trk = reg_read(b, CHG_GEAR_TRK + CHG_GEAR_MAG);
+    CHECK(b, trk == 0xFFFFFFFFu, "GEAR MAG written 0x%X", trk);
     chg_model_free(b->model);
   }
 }
@@ -481,7 +569,7 @@ static void test_errors(struct bench *b)
 
   expect_error(b, 0, 0x030u, 0u, 0u, "unmapped read");
   expect_error(b, 0, 0x00Au, 0u, 0u, "unaligned read");
-  expect_error(b, 0, CHG_GEAR_ACQ + 0x1Cu, 0u, 0u, "gear hole");
+  expect_error(b, 0, CHG_COUNTER(CHG_NUM_COUNTERS), 0u, 0u, "counter hole");
   expect_error(b, 0, CHG_BANK_ADDR(CHG_BANK_ACTIVE, 8, 0), 0u, 0u, "bank lane 8");
   expect_error(b, 0, CHG_STAT_LANE + 0x28u, 0u, 0u, "lane statistics hole");
   expect_error(b, 1, CHG_ID, 1u, 0xFu, "write to ID");
@@ -661,7 +749,7 @@ static void test_first_step(struct bench *b)
 
 static void test_block_timing(struct bench *b)
 {
-  int  seq_len = 2 * 8 + 32;
+  int  seq_len = 3 * 8 + 34;
   long block_start, last_out, cycle;
   int  lane, ok;
 
@@ -773,10 +861,13 @@ int main(void)
   test_error_no_power(&bench);
   test_error_formulas(&bench);
   test_adapt_exponent(&bench);
+  test_adapt_shift_rule(&bench);
+  test_hold(&bench);
   test_latency(&bench);
   test_reset_status(&bench);
   test_reset_values(&bench);
   test_gear_reset(&bench);
+  test_gear_mag_reset(&bench);
   test_errors(&bench);
   test_input_events(&bench);
   test_first_step(&bench);

@@ -860,6 +860,8 @@
     add_image(image, ADDR_GEAR_ACQ + 12'h18, revert_bound);
     add_image(image, ADDR_GEAR_TRK + 12'h14, good_bound);
     add_image(image, ADDR_GEAR_TRK + 12'h18, revert_bound);
+    add_image(image, ADDR_GEAR_ACQ + 12'h1c, 32'he868_e561);
+    add_image(image, ADDR_GEAR_TRK + 12'h1c, 32'h1009_0d02);
     for (int i = 0; i < NUM_COUNTERS; i++) add_image(image, ADDR_COUNTERS + 12'(4 * i), 32'h0);
     for (int f = 0; f < NUM_FIELDS; f++) begin
       add_image(image, clamp_addr(ADDR_CLAMP, f, 1'b0), -(32'h1 << (C - 1)));
@@ -895,6 +897,8 @@
     add_image(image, ADDR_GEAR_ACQ + 12'h18, 32'hffff_ffff);
     add_image(image, ADDR_GEAR_TRK + 12'h14, 32'hffff_ffff);
     add_image(image, ADDR_GEAR_TRK + 12'h18, 32'hffff_ffff);
+    add_image(image, ADDR_GEAR_ACQ + 12'h1c, 32'hffff_ffff);
+    add_image(image, ADDR_GEAR_TRK + 12'h1c, 32'hffff_ffff);
   endfunction
 
   function automatic bit [31:0] legal_log2_word(bit [31:0] word);
@@ -988,8 +992,8 @@
     end
 
     // unmapped addresses, lanes past L and unaligned addresses
-    unmapped = {12'h030, 12'h034, 12'h038, 12'h03c, 12'h05c, 12'h07c, 12'h0b0, 12'h0b4, 12'h0b8,
-                12'h0bc, 12'h11c, 12'h3fc, 12'hb00, 12'hffc};
+    unmapped = {12'h030, 12'h034, 12'h038, 12'h03c, 12'h0b0, 12'h0b4, 12'h0b8, 12'h0bc, 12'h11c,
+                12'h3fc, 12'hb00, 12'hffc};
     for (int i = 0; i < 6; i++) begin
       unmapped.push_back(12'h120 + 12'(4 * $urandom_range(183)));
       unmapped.push_back(12'hb00 + 12'(4 * $urandom_range(319)));
@@ -1077,7 +1081,7 @@
   function automatic bit [11:0] random_mapped_addr();
     case ($urandom_range(9))
       0:       return 12'(4 * $urandom_range(11));
-      1:       return ADDR_GEAR_ACQ + 12'(4 * $urandom_range(6));
+      1:       return ADDR_GEAR_ACQ + 12'(4 * $urandom_range(7));
       2:       return ADDR_GEAR_TRK + 12'(4 * $urandom_range(6));
       3:       return ADDR_COUNTERS + 12'(4 * $urandom_range(NUM_COUNTERS - 1));
       4:       return ADDR_CLAMP + 12'(4 * $urandom_range(15));

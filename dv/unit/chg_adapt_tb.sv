@@ -29,6 +29,12 @@ module chg_adapt_tb #(
     output int value[4]
   );
 
+  import "DPI-C" function int chg_ref_hold(
+    input  int     lanes,
+    input  longint change_sum,
+    inout  int     carry
+  );
+
   // ==========================================================================
   // Build figures and run length
   // ==========================================================================
@@ -45,8 +51,9 @@ module chg_adapt_tb #(
   localparam int SETTLED     = 16;
   localparam int BAD_RUN_MAX = 15;
 
-  // Errors end 14 cycles before the decision, as the error former sends them.
-  localparam int LAST_BEAT   = SEQ_LEN - 14;
+  // Errors end 14 cycles before the decision and the hold pass, as the error
+  // former sends them.
+  localparam int LAST_BEAT   = SEQ_LEN - 14 - hold_len(CFG);
 
   localparam int COEF_MAX    = (1 << (C - 1)) - 1;
   localparam int COEF_MIN    = -(1 << (C - 1));
@@ -61,6 +68,7 @@ module chg_adapt_tb #(
   chg_verdict_t        verdict;
   chg_err_t            err;
   chg_bank_t           active;
+  chg_bank_t           shadow;
   chg_clamp_t          clamp_force;
   gear_cfg_t [1:0]     gear_cfg;
   logic                magnitude;
@@ -92,6 +100,7 @@ module chg_adapt_tb #(
     .verdict     (verdict),
     .err         (err),
     .active      (active),
+    .shadow      (shadow),
     .clamp_force (clamp_force),
     .gear_cfg    (gear_cfg),
     .magnitude   (magnitude),
@@ -135,6 +144,7 @@ module chg_adapt_tb #(
   int     step_q[MAX_LANES][4];
   int     step_last[MAX_LANES][4];
   int     step_run[MAX_LANES][4];
+  int     hold_carry[4];
 
   // guard
   int     model_armed;
@@ -151,8 +161,8 @@ module chg_adapt_tb #(
   int     block_d_negative;
   int     block_error[MAX_LANES][4];
   longint block_metric;
-  int     expect_lane[MAX_LANES];
-  int     expect_value[MAX_LANES][4];
+  int     expect_lane[2*MAX_LANES];
+  int     expect_value[2*MAX_LANES][4];
   int     expect_head;
   int     expect_tail;
   int     written[MAX_LANES][4];
@@ -264,7 +274,8 @@ module chg_adapt_tb #(
   function automatic void enter_gear(int next_gear);
     for (int lane = 0; lane < MAX_LANES; lane++)
       for (int field = 0; field < 4; field++) begin
-        step_q[lane][field]    = int'(gear_cfg[next_gear].step[field].q_init);
+        step_q[lane][field]    = magnitude ? int'(gear_cfg[next_gear].mag[field].shift_min)
+                                           : int'(gear_cfg[next_gear].step[field].q_init);
         step_last[lane][field] = 0;
         step_run[lane][field]  = 0;
       end
@@ -282,6 +293,7 @@ module chg_adapt_tb #(
     model_updates = 0;
     model_armed   = 0;
     model_bad_run = 0;
+    hold_carry    = '{default: 0};
     expect_head = 0;
     expect_tail = 0;
     in_block = 1'b0;
@@ -333,6 +345,7 @@ module chg_adapt_tb #(
       model_bad_run = 0;
       model_updates = 0;
       shadow_value  = good_value;
+      hold_carry    = '{default: 0};
       if (model_gear == 1)
         gear_changes++;
       enter_gear(0);
@@ -349,6 +362,7 @@ module chg_adapt_tb #(
     model_armed   = 0;
     model_bad_run = 0;
     model_updates = 0;
+    hold_carry    = '{default: 0};
     enter_gear(0);
   endfunction
 
@@ -358,6 +372,8 @@ module chg_adapt_tb #(
     @(negedge clk);
     check_cycle();
     @(posedge clk);
+    if (eng_wr.valid && rst_n)
+      shadow[eng_wr.lane] = eng_wr.coef;
     if (!rst_n) begin
       model_reset();
     end else begin
@@ -390,6 +406,9 @@ module chg_adapt_tb #(
     if ($urandom_range(9) == 0)
       gear_setting.leak_shift = SHIFT_W'($urandom);
     for (int field = 0; field < 4; field++) begin
+      gear_setting.mag[field].shift_min  = $urandom_range(3) == 0 ? Q_W'($urandom) :
+                                                                   Q_W'($urandom_range(EW - 1));
+      gear_setting.mag[field].shift_span = SPAN_W'($urandom);
       if ($urandom_range(4) == 0) begin
         gear_setting.step[field].q_min  = Q_W'($urandom);
         gear_setting.step[field].q_max  = Q_W'($urandom);
@@ -497,8 +516,14 @@ module chg_adapt_tb #(
       coef[field]  = coef_field(active[lane], field);
       low[field]   = int'(clamp_force[field].min);
       high[field]  = int'(clamp_force[field].max);
-      q_min[field] = int'(setting.step[field].q_min);
-      q_max[field] = int'(setting.step[field].q_max);
+      if (magnitude) begin
+        q_min[field] = int'(setting.mag[field].shift_min);
+        q_max[field] = q_min[field] + int'(setting.mag[field].shift_span);
+        if (q_max[field] > 31) q_max[field] = 31;
+      end else begin
+        q_min[field] = int'(setting.step[field].q_min);
+        q_max[field] = int'(setting.step[field].q_max);
+      end
       q[field]     = step_q[lane][field];
       last[field]  = step_last[lane][field];
       run[field]   = step_run[lane][field];
@@ -515,6 +540,31 @@ module chg_adapt_tb #(
     end
     expect_lane[expect_tail] = lane;
     expect_tail++;
+  endfunction
+
+  // expected hold pass, after every lane of the block has been predicted
+  function automatic void predict_hold();
+    for (int field = 0; field < 4; field++) begin
+      longint change_sum = 0;
+      int     correction;
+      for (int lane = 0; lane < L; lane++)
+        change_sum += longint'(shadow_value[lane][field]) - coef_field(active[lane], field);
+      correction = chg_ref_hold(L, change_sum, hold_carry[field]);
+      for (int lane = 0; lane < L; lane++) begin
+        int     low   = int'(clamp_force[field].min);
+        int     high  = int'(clamp_force[field].max);
+        longint value = longint'(shadow_value[lane][field]) - correction;
+        if (value > high || low > high)
+          value = high;
+        else if (value < low)
+          value = low;
+        shadow_value[lane][field] = int'(value);
+        expect_value[expect_tail + lane][field] = int'(value);
+      end
+    end
+    for (int lane = 0; lane < L; lane++)
+      expect_lane[expect_tail + lane] = lane;
+    expect_tail += L;
   endfunction
 
   // Runs a sequence of SEQ_LEN cycles with the verdict and errors already in
@@ -584,6 +634,8 @@ module chg_adapt_tb #(
           last_beat_cycle = cycle;
           if (block_verdict_qualified)
             predict_lane(lane);
+          if (block_verdict_qualified && lane == L - 1)
+            predict_hold();
         end
       end
       if (moment_in_block == SEQ_LEN) begin
@@ -666,14 +718,19 @@ module chg_adapt_tb #(
   // wide step range of the closed-loop cases, independent of the reset gears
   localparam step_cfg_t LOOP_STEP = '{q_min: 5'd0, q_max: 5'd10, q_init: 5'd6};
 
+  // errors of 16 per LSB of distance, so a shift of 5 or more keeps the gain below one
+  localparam mag_cfg_t LOOP_MAG = '{shift_min: 5'd5, shift_span: 3'd7};
+
   function automatic void loop_settings(int up_run, int leak_shift);
     for (int index = 0; index < 2; index++) begin
       gear_cfg[index].up_run       = RUN_W'(up_run);
       gear_cfg[index].leak_shift   = SHIFT_W'(leak_shift);
       gear_cfg[index].good_bound   = '1;
       gear_cfg[index].revert_bound = '1;
-      for (int field = 0; field < 4; field++)
+      for (int field = 0; field < 4; field++) begin
         gear_cfg[index].step[field] = LOOP_STEP;
+        gear_cfg[index].mag[field]  = LOOP_MAG;
+      end
     end
     for (int field = 0; field < 4; field++) begin
       clamp_force[field].min = C'(COEF_MIN);
@@ -689,6 +746,7 @@ module chg_adapt_tb #(
   endfunction
 
   // Noise-free G errors with the signs + + - - make a +1/-1 step rule cycle.
+  // Neighbouring lanes take opposite signs, so the hold pass removes nothing.
   // Returns the number of blocks among the last SETTLED whose G step was
   // exactly 2^QMIN on every lane.
   task automatic sign_pattern(input int up_run, output int settled, output int sizes);
@@ -702,7 +760,7 @@ module chg_adapt_tb #(
       bit all_smallest = 1'b1;
       for (int lane = 0; lane < L; lane++)
         for (int field = 0; field < 4; field++)
-          block_error[lane][field] = field == FIELD_G ? sign * 1000 : 0;
+          block_error[lane][field] = field == FIELD_G ? (lane % 2 == 0 ? sign : -sign) * 1000 : 0;
       gap(3);
       run_block(0);
       if (index >= LOOP_RUN - SETTLED) begin
@@ -719,10 +777,13 @@ module chg_adapt_tb #(
     sizes = seen.num();
   endtask
 
-  // Every field is driven toward a negative target with leakage on. Returns
-  // the number of fields that ended outside {target - 1, target}.
+  // Even lanes are driven toward a negative target and odd lanes toward its
+  // mirror 1 - target, with leakage on, so the lane sum of the band centres
+  // is zero. Returns the number of fields that ended outside their band
+  // {target - 1, target}, widened by the one LSB the hold may add.
   task automatic negative_targets(output int outside);
-    int target[4] = '{-57, -100, -3, -250};
+    int base[4] = '{-57, -100, -3, -250};
+    int target;
     loop_settings(3, 9);
     gap(2);
     pulse_commit();
@@ -731,17 +792,103 @@ module chg_adapt_tb #(
       for (int lane = 0; lane < L; lane++)
         for (int field = 0; field < 4; field++) begin
           int value = coef_field(active[lane], field);
-          block_error[lane][field] = field == FIELD_K ? 2 * (target[field] - value) - 1
-                                                      : 2 * (value - target[field]) + 1;
+          target = lane % 2 == 0 ? base[field] : 1 - base[field];
+          block_error[lane][field] = field == FIELD_K ? 2 * (target - value) - 1
+                                                      : 2 * (value - target) + 1;
         end
       gap(3);
       run_block(0);
       if (index >= LOOP_RUN - SETTLED)
         for (int lane = 0; lane < L; lane++)
-          for (int field = 0; field < 4; field++)
-            if (written[lane][field] > target[field] || written[lane][field] < target[field] - 1)
+          for (int field = 0; field < 4; field++) begin
+            target = lane % 2 == 0 ? base[field] : 1 - base[field];
+            if (written[lane][field] > target + 1 || written[lane][field] < target - 2)
               outside++;
+          end
       land_swap();
+    end
+  endtask
+
+  // all-lane sum of one field of the active bank
+  function automatic longint field_sum(int field);
+    longint sum = 0;
+    for (int lane = 0; lane < L; lane++)
+      sum += coef_field(active[lane], field);
+    return sum;
+  endfunction
+
+  // Random errors in the given mode, full clamps, leakage off. Returns the
+  // number of blocks after which the all-lane sum of some field differed from
+  // its value at the commit by LANES/2 or more (a mean beyond 1/2 LSB).
+  task automatic common_mode(input bit mode, output int drifted);
+    longint start[4];
+    loop_settings(3, 0);
+    magnitude = mode;
+    for (int lane = 0; lane < L; lane++)
+      for (int field = 0; field < 4; field++)
+        set_field(active, lane, field, int'($urandom_range(2000)) - 1000);
+    for (int field = 0; field < 4; field++)
+      start[field] = field_sum(field);
+    gap(2);
+    pulse_commit();
+    drifted = 0;
+    for (int index = 0; index < LOOP_RUN; index++) begin
+      bit moved = 1'b0;
+      for (int lane = 0; lane < L; lane++)
+        for (int field = 0; field < 4; field++)
+          block_error[lane][field] = int'($urandom_range(1 << 14)) - (1 << 13);
+      gap(3);
+      run_block(0);
+      land_swap();
+      for (int field = 0; field < 4; field++) begin
+        longint offset = field_sum(field) - start[field];
+        if (2 * offset >= L || 2 * offset < -L) moved = 1'b1;
+      end
+      drifted += moved;
+    end
+  endtask
+
+  // Lane 0 starts DELTA above the others and every lane sees the error of
+  // its distance from the all-lane average, as with a converter without
+  // mismatch. Returns the largest move of the other lanes' mean over the
+  // last SETTLED blocks, in LSB, against the bound DELTA/LANES + 1. The
+  // overshoot on the way there is the loop's own and is only reported.
+  localparam int DELTA = 4096;
+
+  task automatic outlier(input bit mode, output real moved, output real bound,
+                        output real overshoot);
+    real others_start;
+    real others;
+    real average;
+    loop_settings(3, 0);
+    magnitude = mode;
+    active    = '0;
+    for (int field = 0; field < 4; field++)
+      set_field(active, 0, field, DELTA);
+    gap(2);
+    pulse_commit();
+    others_start = 0.0;
+    bound        = real'(DELTA) / L + 1.0;
+    moved        = 0.0;
+    overshoot    = 0.0;
+    for (int index = 0; index < 4 * LOOP_RUN; index++) begin
+      for (int field = 0; field < 4; field++) begin
+        average = real'(field_sum(field)) / L;
+        for (int lane = 0; lane < L; lane++) begin
+          int distance = coef_field(active[lane], field) - int'(average);
+          block_error[lane][field] = field == FIELD_K ? -16 * distance : 16 * distance;
+        end
+      end
+      gap(3);
+      run_block(0);
+      land_swap();
+      for (int field = 0; field < 4; field++) begin
+        real offset;
+        others = (real'(field_sum(field)) - coef_field(active[0], field)) / (L - 1);
+        offset = others > others_start ? others - others_start : others_start - others;
+        if (offset > overshoot) overshoot = offset;
+        if (index >= 4 * LOOP_RUN - SETTLED && offset > moved) moved = offset;
+      end
     end
   endtask
 
@@ -779,6 +926,8 @@ module chg_adapt_tb #(
   initial begin
     int    settled_slow, settled_plain, sizes_slow, sizes_plain;
     int    outside, tracking_before, tracking_after;
+    int    drifted_sign, drifted_magnitude;
+    real   moved_sign, moved_magnitude, outlier_bound, overshoot_sign, overshoot_magnitude;
     int    findings;
 
     if (!$value$plusargs("seed_name=%s", seed_name))
@@ -808,6 +957,10 @@ module chg_adapt_tb #(
     sign_pattern(3, settled_slow, sizes_slow);
     sign_pattern(1, settled_plain, sizes_plain);
     negative_targets(outside);
+    common_mode(1'b0, drifted_sign);
+    common_mode(1'b1, drifted_magnitude);
+    outlier(1'b0, moved_sign, outlier_bound, overshoot_sign);
+    outlier(1'b1, moved_magnitude, outlier_bound, overshoot_magnitude);
     lowered_limit(tracking_before, tracking_after);
     gap(4);
 
@@ -816,6 +969,10 @@ module chg_adapt_tb #(
     $display("R4: %0d of %0d blocks settled at UP_RUN 3 (%0d step sizes), %0d with UP_RUN 1 (%0d step sizes)",
              settled_slow, SETTLED, sizes_slow, settled_plain, sizes_plain);
     $display("R12: %0d fields outside the target band", outside);
+    $display("common mode: %0d and %0d of %0d blocks drifted (sign, magnitude)",
+             drifted_sign, drifted_magnitude, LOOP_RUN);
+    $display("outlier: other lanes' mean moved %.2f and %.2f LSB (sign, magnitude), bound %.2f, overshoot %.2f and %.2f",
+             moved_sign, moved_magnitude, outlier_bound, overshoot_sign, overshoot_magnitude);
 
     findings = 0;
     if (settled_slow != SETTLED) begin
@@ -828,6 +985,14 @@ module chg_adapt_tb #(
     end
     if (outside != 0) begin
       $display("ERROR R12: negative targets not held at the smallest step");
+      findings++;
+    end
+    if (drifted_sign != 0 || drifted_magnitude != 0) begin
+      $display("ERROR common mode: an all-lane mean left its 1/2 LSB band");
+      findings++;
+    end
+    if (moved_sign > outlier_bound || moved_magnitude > outlier_bound) begin
+      $display("ERROR outlier: the other lanes followed the outlying lane");
       findings++;
     end
     if (tracking_before != 0 || tracking_after != 1) begin

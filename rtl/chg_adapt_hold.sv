@@ -1,0 +1,204 @@
+// ============================================================================
+// chg_adapt_hold.sv : common-mode hold pass over the shadow bank
+// ============================================================================
+
+module chg_adapt_hold #(
+    parameter chg_pkg::chg_cfg_t CFG    = chg_pkg::CFG_DEFAULT,
+    parameter type               bank_t = logic
+) (
+    input  logic                                                     clk,
+    input  logic                                                     rst_n,
+    input  logic                                                     restart,
+    input  logic                                                     change_valid,
+    input  logic                                                     change_last,
+    input  logic                                                     change_write,
+    input  logic [chg_pkg::NUM_FIELDS-1:0][          CFG.coef_w:0]   change,
+    input  bank_t                                                    shadow,
+    output logic                                                     hold_valid,
+    output logic                                                     hold_write,
+    output logic                                                     hold_last,
+    output logic [chg_pkg::lane_bits(CFG)-1:0]                       hold_lane,
+    output logic [chg_pkg::NUM_FIELDS-1:0][        CFG.coef_w+1:0]   hold_value,   // before clamps
+    output logic                                                     busy
+);
+
+  localparam int LANES = CFG.lanes;
+  localparam int FIELDS = chg_pkg::NUM_FIELDS;
+  localparam int C = CFG.coef_w;
+  localparam int LB = $clog2(LANES);
+  localparam int LANE_W = chg_pkg::lane_bits(CFG);
+  localparam int SUM_W = C + LB + 2;
+  localparam int CORR_W = SUM_W - LB;
+  localparam int CARRY_W = LB + 1;
+  localparam int VALUE_W = C + 2;
+  localparam logic [LANE_W-1:0] LAST_LANE = LANE_W'(LANES - 1);
+
+  typedef logic signed [C-1:0] coef_t;
+  typedef logic signed [SUM_W-1:0] sum_t;
+  typedef logic signed [CORR_W-1:0] corr_t;
+  typedef logic signed [CARRY_W-1:0] carry_t;
+  typedef logic signed [VALUE_W-1:0] value_t;
+
+  localparam sum_t HALF = sum_t'(LANES / 2);
+
+  // ==========================================================================
+  // Sum of the block's changes
+  // ==========================================================================
+
+  sum_t   change_sum[FIELDS];
+  logic   block_end;
+  logic   block_write;
+  sum_t   total     [FIELDS];
+  sum_t   rounded   [FIELDS];
+  corr_t  corr      [FIELDS];
+  carry_t carry     [FIELDS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      block_end   <= 1'b0;
+      block_write <= 1'b0;
+      for (int field = 0; field < FIELDS; field++) begin
+        change_sum[field] <= '0;
+      end
+    end else begin
+      block_end <= change_valid && change_last;
+      if (change_valid && change_last) begin
+        block_write <= change_write;
+      end
+      for (int field = 0; field < FIELDS; field++) begin
+        if (block_end) begin
+          change_sum[field] <= '0;
+        end else if (change_valid && change_write) begin
+          change_sum[field] <= change_sum[field] + sum_t'($signed(change[field]));
+        end
+      end
+    end
+  end
+
+  // Rounding to the nearest multiple of LANES leaves a remainder in
+  // -LANES/2 .. LANES/2-1, which is carried into the next block's sum.
+  always_comb begin
+    for (int field = 0; field < FIELDS; field++) begin
+      total[field]   = change_sum[field] + sum_t'(carry[field]);
+      rounded[field] = total[field] + HALF;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int field = 0; field < FIELDS; field++) begin
+        corr[field]  <= '0;
+        carry[field] <= '0;
+      end
+    end else if (restart) begin
+      for (int field = 0; field < FIELDS; field++) begin
+        carry[field] <= '0;
+      end
+    end else if (block_end && block_write) begin
+      for (int field = 0; field < FIELDS; field++) begin
+        corr[field]  <= corr_t'(rounded[field] >>> LB);
+        carry[field] <= carry_t'({1'b0, rounded[field][LB-1:0]}) - carry_t'(LANES / 2);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Lane issue
+  // ==========================================================================
+
+  logic              issue;
+  logic              issue_write;
+  logic [LANE_W-1:0] issue_lane;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue       <= 1'b0;
+      issue_write <= 1'b0;
+      issue_lane  <= '0;
+    end else if (block_end) begin
+      issue       <= 1'b1;
+      issue_write <= block_write;
+      issue_lane  <= '0;
+    end else if (issue) begin
+      issue      <= issue_lane != LAST_LANE;
+      issue_lane <= issue_lane + 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Corrected lane
+  // ==========================================================================
+
+  // The result stays within C + 2 bits, because abs(corr) <= 2^C + 1.
+  logic              held_valid;
+  logic              held_write;
+  logic              held_last;
+  logic [LANE_W-1:0] held_lane;
+  value_t            held_value [FIELDS];
+  coef_t             shadow_coef[FIELDS];
+
+  assign shadow_coef[chg_pkg::FIELD_K] = shadow[issue_lane].k;
+  assign shadow_coef[chg_pkg::FIELD_G] = shadow[issue_lane].g;
+  assign shadow_coef[chg_pkg::FIELD_S] = shadow[issue_lane].s;
+  assign shadow_coef[chg_pkg::FIELD_B] = shadow[issue_lane].b;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_valid <= 1'b0;
+      held_write <= 1'b0;
+      held_last  <= 1'b0;
+    end else begin
+      held_valid <= issue;
+      held_write <= issue && issue_write;
+      held_last  <= issue && (issue_lane == LAST_LANE);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    held_lane <= issue_lane;
+    for (int field = 0; field < FIELDS; field++) begin
+      held_value[field] <= value_t'(shadow_coef[field]) - value_t'(corr[field]);
+    end
+  end
+
+  assign hold_valid = held_valid;
+  assign hold_write = held_write;
+  assign hold_last  = held_valid && held_last;
+  assign hold_lane  = held_lane;
+  assign busy       = block_end || issue || held_valid;
+
+  for (genvar field = 0; field < FIELDS; field++) begin : g_value
+    assign hold_value[field] = held_value[field];
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  logic check_off;
+
+  assign check_off = !rst_n;
+
+  a_change_quiet :
+  assert property (@(posedge clk) disable iff (check_off) change_valid |-> !issue && !held_valid)
+  else $error("chg_adapt_hold: lane update during the hold pass");
+
+  a_restart_quiet :
+  assert property (@(posedge clk) disable iff (check_off) restart |-> !busy)
+  else $error("chg_adapt_hold: restart during the hold pass");
+
+  a_pass_length :
+  assert property (@(posedge clk) disable iff (check_off)
+                   block_end |-> ##(LANES + 1) hold_last)
+  else $error("chg_adapt_hold: hold pass of the wrong length");
+
+  for (genvar field = 0; field < FIELDS; field++) begin : g_check
+    a_carry_range :
+    assert property (@(posedge clk) disable iff (check_off)
+                     carry[field] >= -carry_t'(LANES / 2) && carry[field] < carry_t'(LANES / 2))
+    else $error("chg_adapt_hold: carried remainder beyond LANES/2");
+  end
+`endif
+
+endmodule
