@@ -103,8 +103,8 @@ of reset and the per-block sequence is not running. A read returns the
 register contents of the acting cycle, and a write takes effect at the end of
 the acting cycle. ``pready`` is high in the next cycle, together with
 ``prdata`` and ``pslverr``, and the transfer ends there. The per-block
-sequence runs for 3*L + 34 cycles once per block, so a transfer waits at most
-3*L + 35 cycles.
+sequence runs for 3*L + 35 cycles once per block, so a transfer waits at most
+3*L + 36 cycles.
 
 ``pprot`` is ignored. A write must have ``pstrb`` equal to 4'b1111. Reserved
 bits read as zero and ignore writes. Signed fields narrower than 32 bits are

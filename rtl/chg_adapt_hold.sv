@@ -34,6 +34,7 @@ module chg_adapt_hold #(
   localparam logic [LANE_W-1:0] LAST_LANE = LANE_W'(LANES - 1);
 
   typedef logic signed [C-1:0] coef_t;
+  typedef logic signed [C:0] change_t;
   typedef logic signed [SUM_W-1:0] sum_t;
   typedef logic signed [CORR_W-1:0] corr_t;
   typedef logic signed [CARRY_W-1:0] carry_t;
@@ -45,13 +46,37 @@ module chg_adapt_hold #(
   // Sum of the block's changes
   // ==========================================================================
 
-  sum_t   change_sum[FIELDS];
-  logic   block_end;
-  logic   block_write;
-  sum_t   total     [FIELDS];
-  sum_t   rounded   [FIELDS];
-  corr_t  corr      [FIELDS];
-  carry_t carry     [FIELDS];
+  logic    taken_valid;
+  logic    taken_last;
+  logic    taken_write;
+  change_t taken     [FIELDS];
+  sum_t    change_sum[FIELDS];
+  logic    block_end;
+  logic    block_write;
+  sum_t    total     [FIELDS];
+  sum_t    rounded   [FIELDS];
+  corr_t   corr      [FIELDS];
+  carry_t  carry     [FIELDS];
+
+  // The changes are registered before the sum, to keep the clamps and the
+  // accumulator out of one cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken_valid <= 1'b0;
+      taken_last  <= 1'b0;
+      taken_write <= 1'b0;
+    end else begin
+      taken_valid <= change_valid;
+      taken_last  <= change_valid && change_last;
+      taken_write <= change_valid && change_write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int field = 0; field < FIELDS; field++) begin
+      taken[field] <= change[field];
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -61,15 +86,15 @@ module chg_adapt_hold #(
         change_sum[field] <= '0;
       end
     end else begin
-      block_end <= change_valid && change_last;
-      if (change_valid && change_last) begin
-        block_write <= change_write;
+      block_end <= taken_last;
+      if (taken_last) begin
+        block_write <= taken_write;
       end
       for (int field = 0; field < FIELDS; field++) begin
         if (block_end) begin
           change_sum[field] <= '0;
-        end else if (change_valid && change_write) begin
-          change_sum[field] <= change_sum[field] + sum_t'($signed(change[field]));
+        end else if (taken_write) begin
+          change_sum[field] <= change_sum[field] + sum_t'(taken[field]);
         end
       end
     end
@@ -165,7 +190,7 @@ module chg_adapt_hold #(
   assign hold_write = held_write;
   assign hold_last  = held_valid && held_last;
   assign hold_lane  = held_lane;
-  assign busy       = block_end || issue || held_valid;
+  assign busy       = taken_valid || block_end || issue || held_valid;
 
   for (genvar field = 0; field < FIELDS; field++) begin : g_value
     assign hold_value[field] = held_value[field];
@@ -181,7 +206,8 @@ module chg_adapt_hold #(
   assign check_off = !rst_n;
 
   a_change_quiet :
-  assert property (@(posedge clk) disable iff (check_off) change_valid |-> !issue && !held_valid)
+  assert property (@(posedge clk) disable iff (check_off)
+                   change_valid |-> !block_end && !issue && !held_valid)
   else $error("chg_adapt_hold: lane update during the hold pass");
 
   a_restart_quiet :

@@ -50,7 +50,7 @@ package chg_pkg;
   localparam int NUM_CAUSES     = 9;
   localparam int SNAP_DELAY     = 4;
   localparam int SEQ_EXTRA      = 32;
-  localparam int HOLD_EXTRA     = 2;
+  localparam int HOLD_EXTRA     = 3;
   localparam int SPAN_W         = 3;
 
   // coefficient fields, in bank order

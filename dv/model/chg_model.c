@@ -14,7 +14,7 @@ __extension__ typedef __int128 wide_t;
 #define FIELDS                4
 #define GUARD_WORDS           128u
 #define SEQ_EXTRA             32
-#define HOLD_EXTRA            2
+#define HOLD_EXTRA            3
 #define MEAN_FRAC             4
 #define Q_TOP                 31
 #define BAD_RUN_MAX           15u

@@ -749,7 +749,7 @@ static void test_first_step(struct bench *b)
 
 static void test_block_timing(struct bench *b)
 {
-  int  seq_len = 3 * 8 + 34;
+  int  seq_len = 3 * 8 + 35;
   long block_start, last_out, cycle;
   int  lane, ok;
 
