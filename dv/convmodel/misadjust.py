@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 # ============================================================================
-# misadjust.py : predicted and measured misadjustment of the sign update
+# misadjust.py : predicted and measured misadjustment in both update modes
 # ============================================================================
 
 import argparse
@@ -16,7 +16,15 @@ import gate
 
 # steady-state variance factor of a sign update, sqrt(pi / 8)
 SIGN_FACTOR = np.sqrt(np.pi / 8.0)
+# mean of 2^L(e) / e for a mantissa spread evenly in log, 1 / (2 ln 2)
+POWER_FACTOR = 1.0 / (2.0 * np.log(2.0))
 PERTURB = {"K": 4096, "G": 2048, "S": 2048, "B": 2048}
+
+# tracking shifts of the magnitude mode (SHIFT_MIN, SHIFT_SPAN) for K, G, S, B
+MAG_TRK = [(2, 0), (13, 0), (9, 0), (16, 0)]
+GEAR_MAG = 0x1C
+CTRL_ENABLE = 0x1
+CTRL_MAGNITUDE = 0x2
 
 
 # ============================================================================
@@ -33,11 +41,19 @@ def bank_writes(bank, lanes):
     return writes
 
 
-def run(driver, spec, lane_file, clocks, writes, enable):
+def mag_word(shifts):
+    word = 0
+    for field, (shift_min, span) in enumerate(shifts):
+        word |= (shift_min | (span << 5)) << (8 * field)
+    return word
+
+
+def run(driver, spec, lane_file, clocks, writes, enable, magnitude=False):
+    """The enable goes last among the writes, so it carries the mode."""
     lanes, width, coef_w = gate.BUILDS[spec["build"]]
     command = [driver, str(lanes), str(width), str(coef_w), lane_file, "-x", "-n", str(clocks)]
     if enable:
-        command.append("-e")
+        writes = writes + [(gate.CTRL, CTRL_ENABLE | (CTRL_MAGNITUDE if magnitude else 0))]
     for addr, data in writes:
         command += ["-w", f"0x{addr:03x}=0x{data:08x}"]
     text = subprocess.run(command, capture_output=True, text=True, check=True).stdout
@@ -69,6 +85,21 @@ def sensitivities(driver, spec, periodic_file, bank, gears):
                   base_writes + bank_writes(moved, lanes), False)[-1]
         alpha[field] = (row["E" + field][0] - base["E" + field][0]) / delta
     return alpha
+
+
+def predicted(mode, sigma, alpha, index, gears):
+    """Stationary variance in LSB^2 and time constant in blocks of one field.
+    A magnitude update is proportional (LMS) while the error is well above
+    2^shift and falls back to the 1 LSB sign step below it."""
+    if mode == "sign":
+        step = 2.0 ** gears["trk"]["steps"][index][0]
+        return SIGN_FACTOR * step * sigma + 1.0 / 12.0, sigma / (np.sqrt(2.0 / np.pi) * step)
+    gain = POWER_FACTOR * abs(alpha) * 2.0 ** -MAG_TRK[index][0]
+    proportional = gain * sigma ** 2 / (2.0 - gain)
+    floor = SIGN_FACTOR * sigma
+    if proportional >= floor:
+        return proportional + 1.0 / 12.0, 1.0 / gain
+    return floor + 1.0 / 12.0, sigma / np.sqrt(2.0 / np.pi)
 
 
 def spur_weights(case, bank, samples=24):
@@ -117,32 +148,40 @@ def main():
                                      periodic_case.build)
     alpha = sensitivities(driver, periodic, periodic_file, periodic_optimum, gears)
 
-    # tracking from the optimum
-    writes = gate.gear_writes(tracking_only(gears), lanes, coef_w) + bank_writes(optimum, lanes)
-    blocks = run(driver, spec, lane_file, args.words, writes, True)
-    blocks = [b for b in blocks if b["verdict"] & gate.VERDICT_QUALIFIED]
-    half = blocks[len(blocks) // 2:]
-    period = (1 << gears["trk"]["block_log2"]) + 128
-
-    # error noise from block-to-block differences, then predicted variance
     weights = spur_weights(case, optimum)
     minimum = 10 ** (cm.spur_analytic(case, optimum)["spur_db"] / 10)
-    print(f"case {args.case}: {len(blocks)} tracking blocks of {period} words, "
+    period = (1 << gears["trk"]["block_log2"]) + 128
+    for mode in ("sign", "magnitude"):
+        track(driver, spec, lane_file, args.words, case, optimum, alpha, weights, minimum,
+              period, gears, mode)
+
+
+def track(driver, spec, lane_file, words, case, optimum, alpha, weights, minimum, period, gears,
+          mode):
+    """Tracking from the optimum in one mode, predicted against measured."""
+    lanes, _, coef_w = gate.BUILDS[spec["build"]]
+    writes = gate.gear_writes(tracking_only(gears), lanes, coef_w) + bank_writes(optimum, lanes)
+    writes += [(gate.GEAR_ACQ + GEAR_MAG, mag_word(MAG_TRK)),
+               (gate.GEAR_TRK + GEAR_MAG, mag_word(MAG_TRK))]
+    blocks = run(driver, spec, lane_file, words, writes, True, mode == "magnitude")
+    blocks = [b for b in blocks if b["verdict"] & gate.VERDICT_QUALIFIED]
+    half = blocks[len(blocks) // 2:]
+
+    # error noise from block-to-block differences, then predicted variance
+    print(f"case {spec['name']}, {mode} mode: {len(blocks)} tracking blocks of {period} words, "
           f"optimum coefficient spur {10 * np.log10(minimum):.1f} dBc")
     predicted_excess = measured_excess = 0.0
     for index, field in enumerate(cm.FIELDS):
         errors = np.array([b["E" + field] for b in blocks], float)
         noise = np.std(np.diff(errors, axis=0)) / np.sqrt(2.0)
-        q = gears["trk"]["steps"][index][0]
-        step = 2.0 ** q
+        step = (gears["trk"]["steps"][index][0] if mode == "sign" else MAG_TRK[index][0])
         if field == "B" and all(b["verdict"] & gate.VERDICT_B_FREEZE for b in blocks):
             sigma = float("inf")
             steady = 0.0
             tau = float("inf")
         else:
             sigma = noise / abs(alpha[field])
-            steady = SIGN_FACTOR * step * sigma + 1.0 / 12.0
-            tau = sigma / (np.sqrt(2.0 / np.pi) * step)
+            steady, tau = predicted(mode, sigma, alpha[field], index, gears)
         # variance reached from zero error after t blocks, at the middle of the window
         t = 0.75 * len(blocks)
         reached = steady * (1.0 - np.exp(-2.0 * t / tau)) if np.isfinite(tau) else 0.0
@@ -152,7 +191,8 @@ def main():
         measured = float(np.mean(offsets ** 2))
         predicted_excess += weights[field] * reached
         measured_excess += weights[field] * measured
-        print(f"  {field}: alpha {alpha[field]:8.3f}  noise {sigma:9.1f} LSB  q {q}  "
+        print(f"  {field}: alpha {alpha[field]:8.3f}  noise {sigma:9.1f} LSB  "
+              f"{'q' if mode == 'sign' else 'shift'} {step}  "
               f"tau {tau:7.0f} blocks  V_inf {steady:9.1f}  V_pred {reached:9.1f}  "
               f"V_meas {measured:9.1f} LSB^2  weight {weights[field]:.2e}")
     spurs = [10 ** (cm.spur_analytic(case, gate.bank_of(b, "A"))["spur_db"] / 10) for b in half]
@@ -161,7 +201,6 @@ def main():
           f"measured {10 * np.log10(max(np.mean(spurs) - minimum, 1e-300)):.1f} dBc")
     print(f"  misadjustment predicted {predicted_excess / minimum:.3g}, "
           f"measured {(np.mean(spurs) - minimum) / minimum:.3g} (coefficient level)")
-
 
 if __name__ == "__main__":
     sys.exit(main())
