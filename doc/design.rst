@@ -227,12 +227,13 @@ gears, MAGNITUDE and the clamps in force) are read during the sequence, so a
 write that acts by the end of cycle T+4 applies to the block.
 The sequence has a fixed length for each build. With ``snap_valid`` high in
 cycle T+4, the guard's decision is issued in cycle T+4+SEQ_LEN, where
-SEQ_LEN = 2*LANES + 32. ``seq_busy`` is high from cycle T+5 to cycle
+SEQ_LEN = 3*LANES + 35. Of this, LANES + 3 cycles are the common-mode hold
+pass of section 6.5. ``seq_busy`` is high from cycle T+5 to cycle
 T+4+SEQ_LEN inclusive. The decision takes effect at the end of its cycle: the
 last-good copy, the revert, the swap request, the gear change and the
 interrupt causes are all visible in the next cycle. Units that finish early
 wait for the fixed decision cycle. The next block start is issued at D0 no
-earlier than cycle T+122, so the sequence ends at least 50 cycles before it
+earlier than cycle T+122, so the sequence ends at least 35 cycles before it
 at 16 lanes. An assertion checks that ``seq_busy`` is low whenever a block
 start is issued.
 
@@ -384,22 +385,30 @@ A skipped field keeps its active value, and its step state is unchanged.
 6.2 Step state
 --------------
 
-Each coefficient has a step exponent q (5 bits), its last direction, a flag
-that the last direction is known, and a run count (3 bits). For a field that
-is not skipped, with QMIN, QMAX and UP_RUN from the current gear (an UP_RUN
-of 0 acts as 1):
+Each coefficient has a step state q (5 bits), its last direction, a flag
+that the last direction is known, and a run count (3 bits). The bounds LO
+and HI of q depend on the mode. In sign mode they are QMIN and QMAX of the
+current gear and q is the exponent of the step. In magnitude mode they are
+SHIFT_MIN and SHIFT_MIN + SHIFT_SPAN (limited to 31) of the current gear and
+q is a right shift of the error, so a smaller step is a larger q. For a field
+that is not skipped, with UP_RUN from the current gear (an UP_RUN of 0 acts
+as 1):
 
 .. code-block:: text
 
-   if last unknown:            q' = q;                  run' = 0
-   else if dir != last:        q' = max(q - 1, QMIN);   run' = 0
-   else if run + 1 >= UP_RUN:  q' = min(q + 1, QMAX);   run' = 0
-   else:                       q' = q;                  run' = run + 1
-   last' = dir, known
+   q0      = HI if q > HI, else LO if q < LO, else q
+   smaller = last known and dir != last
+   larger  = last known and dir == last and run + 1 >= UP_RUN
+   sign:       q' = max(q0 - 1, LO) if smaller, min(q0 + 1, HI) if larger, else q0
+   magnitude:  q' = min(q0 + 1, HI) if smaller, max(q0 - 1, LO) if larger, else q0
+   run'    = run + 1 if last known and neither smaller nor larger, else 0
+   last'   = dir, known
 
-The increment uses q'. It is 2^x LSB. In sign mode x = q', and in magnitude
-mode x = q' + L(abs(e)) - E_REF, where E_REF is 1 for K and 5 for G, S and B.
-In both modes x is limited to 0 to C - 2.
+The increment uses q'. It is 2^x LSB, with x = q' in sign mode and
+x = L(abs(e)) - q' in magnitude mode, limited to 0 to C - 2 in both. Because
+q is first brought within the bounds of the mode, a change of MAGNITUDE or of
+the gear settings takes effect at the next update of each field. Section 9.1
+gives the shift bounds that keep the magnitude-mode loop gain below one.
 
 6.3 New value
 -------------
@@ -421,12 +430,51 @@ wrote and did not commit.
 The engine starts in acquisition. Each qualified block that is not reverted
 counts one update. When the count is at least ACQ_UPDATES in acquisition, the
 gear changes to tracking at the guard's decision, every q is set to the
-tracking gear's QINIT and every last direction becomes unknown. The next
-block start takes the tracking gear's BLOCK_LOG2.
+tracking gear's QINIT (SHIFT_MIN in magnitude mode) and every last direction
+becomes unknown. The next block start takes the tracking gear's BLOCK_LOG2.
 
 At reset, at a revert and when a commit lands, the engine returns to
 acquisition, clears the update count, sets every q to the acquisition QINIT
-and marks every last direction unknown. Reset uses the reset value of QINIT.
+(SHIFT_MIN in magnitude mode) and marks every last direction unknown. Reset
+uses the reset value of QINIT.
+
+6.5 Common-mode hold
+--------------------
+
+The errors are formed against the all-lane average, so the all-lane mean of
+each field is not observed. Left alone it random-walks in sign mode, and one
+outlying lane moves it. The engine therefore holds it. While pass 2 writes
+the shadow bank, the engine sums over the lanes the change of each field
+(the written value minus the active value, after leakage and clamps). After
+the last lane it forms, per field,
+
+.. code-block:: text
+
+   t      = sum + carry
+   corr   = (t + LANES/2) >>> LB
+   carry' = t - corr * LANES            (-LANES/2 <= carry' < LANES/2)
+
+and a hold pass writes every lane of the shadow bank again, one lane per
+cycle, with c - corr clamped to the clamps in force. The carry is cleared at
+reset, at a revert and when a commit lands. A frozen block changes neither
+the sum nor the carry.
+
+After every update the lane sum of each field thus differs from its value at
+the last reset, revert or commit by the carry alone, so the all-lane mean
+stays within 1/2 LSB of that value in both modes. Only a clamp that limits a
+lane in the hold pass can move it further. When one lane starts delta away
+from the others and the converter has no mismatch, every lane settles on
+the mean of the start, so the other lanes end delta/LANES away from where
+they started. On the way a sign-mode loop can overshoot that by a few of its
+steps (592 against 512 LSB in ``chg_adapt_tb`` at eight lanes).
+Leakage changes are part of the sum, so leakage draws the lanes toward their
+mean and leaves the mean itself in place.
+
+The hold pass needs LANES + 3 cycles after the last shadow write of pass 2
+(a register on the changes, the correction, one lane per cycle and the write
+register), which moves ``done`` from 6 to LANES + 9 cycles after the last
+error and adds LANES + 3 to SEQ_LEN. chg_adapt asserts the cycle of
+``done``, and the guard asserts that ``done`` comes before its decision.
 
 7. Guard
 ========
@@ -517,24 +565,69 @@ uses the smallest step that keeps tau within a few hundred blocks. The
 acquisition gear starts from large steps and lets the step rule of
 section 6.2 bring q down, and the spectral-null warning of the same thesis
 (section 2.3, where a null in the input spectrum stretches convergence) is
-the reason for the B freeze on a small D. The predicted and measured figures
-below were taken on the C model (``make misadjust``) with
-noise over 0.02 to 0.08 of the full rate, 127 tracking blocks of 2^16 words,
-started from the least-squares bank.
+the reason for the B freeze on a small D.
 
-=====  ============  =====  ===========  ===========  ===========
-Field  sigma_c, LSB  q      tau, blocks  V predicted  V measured
-=====  ============  =====  ===========  ===========  ===========
-K      2.9           0      4            1.9          4.1
-G      1298          2      407          1217         1486
-S      521           3      82           2358         5232
-B      35397         0      44363        95           153
-=====  ============  =====  ===========  ===========  ===========
+In magnitude mode the increment is 2^(L(abs(e)) - r) for a shift r. With
+alpha the error per LSB of the field, the correction a block needs is
+e/alpha, so the loop gain of one update lies between alpha * 2^(-r-1) and
+alpha * 2^-r, and its mean over a mantissa spread evenly in log is
+g = alpha * 2^-r / (2 ln 2). The bounds on alpha follow from the error
+formulas of section 5.5, with c = P/2^L(P) below 2 and rho2 the input's
+correlation at two full-rate samples:
 
-The predicted excess spur is -81.2 dBc and the measured one -83.6 dBc. Both
-are more than 20 dB below the spur left by the least-squares bank at the
-output (-57.5 dBc, set by the 12-bit quantization), so the misadjustment
-costs less than 0.1 dB there.
+=====  =================================  ===========  =========
+Field  alpha                              Bound        SHIFT_MIN
+=====  =================================  ===========  =========
+K      1 (e_k is in K LSB)                1            1
+G      16 c                               below 32     5
+S      16 c^2 (1 - rho2), twice that for  below 256    8
+       lanes of alternating sign
+B      taken equal to the S bound         below 256    8
+=====  =================================  ===========  =========
+
+With r at least SHIFT_MIN the gain of every update is below one on every
+input, and the acquisition gear starts there and lets the step rule raise r
+by up to SHIFT_SPAN. The B bound is an estimate from the size of the
+normalized terms and has not been derived exactly. The gain does not depend
+on the build, because e and the coefficient LSB scale alike with C (and
+with W for K), so the shift bounds are the same on every build.
+
+For the tracking gear the gradient-noise part of the same analysis, applied
+to a proportional update of gain g, gives
+
+.. code-block:: text
+
+   V = g * sigma_c^2 / (2 - g) + 1/12        tau = 1/g     (blocks)
+
+as long as abs(e) is mostly above 2^r. Below that the increment is one LSB
+and the update is the sign update with delta = 1. The prediction takes the
+larger of the two. The tracking shift is the smallest that keeps V near the
+sign-mode figure with tau within a few hundred blocks.
+
+The predicted and measured figures below were taken on the C model
+(``make misadjust``) with noise over 0.02 to 0.08 of the full rate, 127
+tracking blocks of 2^16 words, started from the least-squares bank. V
+predicted is the variance reached at the middle of the measurement window.
+
+=====  ============  =========  =====  ===========  ===========  ===========
+Field  sigma_c, LSB  Mode       Step   tau, blocks  V predicted  V measured
+=====  ============  =========  =====  ===========  ===========  ===========
+K      2.9           sign       q 0    4            1.9          4.1
+K                    magnitude  r 2    4            1.9          2.8
+G      1298          sign       q 2    407          1217         1486
+G                    magnitude  r 13   514          507          715
+S      521           sign       q 3    82           2358         5232
+S                    magnitude  r 9    85           1425         2542
+B      35397         sign       q 0    44363        95           153
+B                    magnitude  r 16   44362        95           153
+=====  ============  =========  =====  ===========  ===========  ===========
+
+The predicted excess spur is -81.2 dBc in sign mode and -83.8 dBc in
+magnitude mode, and the measured one -83.6 dBc and -86.1 dBc. All are more
+than 20 dB below the spur left by the least-squares bank at the output
+(-57.5 dBc, set by the 12-bit quantization), so the misadjustment costs less
+than 0.1 dB there. The common-mode hold of section 6.5 was in place for
+both runs and changes none of the sign-mode figures.
 
 9.2 Algorithm gate
 ------------------
@@ -603,3 +696,7 @@ listed in the README.
   shown within 2^21 words.
 * The default gears are tuned for the default build only. The 16-lane builds
   converge but stay well above the optimum.
+* In magnitude mode the shift bound of S keeps the loop gain below one for
+  the worst input (noise near a quarter of the full rate), so on low-band
+  noise S acquires with a gain of about 0.02 to 0.05 per block, several
+  times slower than in sign mode. The bound of B is an estimate.

@@ -105,7 +105,7 @@ needs an unusual sequence.
        coefficients creep up and the common mode drifts.
      - medium
      - Leakage by magnitude, c - sign(c) * (abs(c) >> LEAK_SHIFT).
-     - ``chg_adapt_tb``: negative targets held at the smallest step with leakage. A long tracking run checking the common mode is not written yet.
+     - ``chg_adapt_tb``: negative targets held at the smallest step with leakage. The common mode is held by design since S6. A long tracking run checking it on the top level is not written yet.
    * - R13
      - Narrowing a clamp while software owns the shadow leaves the banks
        outside the new clamps.
@@ -140,3 +140,21 @@ needs an unusual sequence.
      - Updates start from the active bank and write all four fields of every
        lane; enabling discards uncommitted writes.
      - ``block_edges``: a shadow write on the start edge of the first enabled block is replaced by the update computed from the active bank.
+   * - S5
+     - In magnitude mode the increment 2^(q + L(abs(e)) - E_REF) with the
+       reset Q_MIN of G and S is several times the needed correction, so
+       the loop gain exceeds one and the loop ends in a limit cycle.
+     - high
+     - In magnitude mode q is a right shift of the error with its own bounds
+       per gear (GEAR word 0x1C), whose minimum keeps the gain below one on
+       every input (design specification, section 9.1).
+     - ``loop``, ``r2_gain`` and ``r8_offset`` with ``+magnitude=1`` in the regression and long lists, ``chg_adapt_tb`` (shift rule against the model) and ``make misadjust`` (both modes).
+   * - S6
+     - With leakage off the all-lane mean of each field is not observed, so
+       it random-walks in sign mode and one outlying lane drags the mean of
+       the others toward it.
+     - high
+     - The engine sums each field's changes over the lanes and removes the
+       rounded mean in a hold pass over the shadow bank, carrying the
+       remainder to the next block (design specification, section 6.5).
+     - ``chg_adapt_tb``: lane sums within LANES/2 of their value at the commit after every block in both modes, and the other lanes' mean within DELTA/LANES + 1 LSB of its start with one lane DELTA away. The long tracking run and the outlier test on the top level belong to the verification plan.
