@@ -618,7 +618,7 @@ G      1298          sign       q 2    407          1217         1486
 G                    magnitude  r 13   514          507          715
 S      521           sign       q 3    82           2358         5232
 S                    magnitude  r 9    85           1425         2542
-B      35397         sign       q 0    44363        95           153
+B      35397         sign       q 0    44362        95           153
 B                    magnitude  r 16   44362        95           153
 =====  ============  =========  =====  ===========  ===========  ===========
 
