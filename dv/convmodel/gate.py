@@ -277,21 +277,22 @@ def run_case(spec, args, driver, gears):
         if len(outside_coef) and outside_coef[-1] + 1 < len(track) \
         else (int(track[0, 0]) if not len(outside_coef) else None)
 
-    # applied B directions against the rule of the specification
+    # Applied B directions against the rule of the specification. The
+    # common-mode hold subtracts one value from every lane, so the rule is
+    # checked between lanes: each lane that should rise must end above
+    # every lane that should fall.
     rule_checked = rule_broken = 0
     for row in qualified:
         if row["verdict"] & VERDICT_B_FREEZE or "EB" not in row:
             continue
         negate = -1 if row["verdict"] & VERDICT_D_NEGATIVE else 1
-        for lane in range(lanes):
-            error = row["EB"][lane]
-            if error == 0:
-                continue
-            applied = np.sign(row["NB"][lane] - row["AB"][lane])
-            if applied == 0:
-                continue
-            rule_checked += 1
-            rule_broken += applied != -np.sign(error) * negate
+        wanted = -np.sign(row["EB"]) * negate
+        change = row["NB"] - row["AB"]
+        rising, falling = change[wanted > 0], change[wanted < 0]
+        if not len(rising) or not len(falling):
+            continue
+        rule_checked += len(rising) + len(falling)
+        rule_broken += int(np.sum(rising <= falling.max()) + np.sum(falling >= rising.min()))
 
     metrics = {}
     for gear in (0, 1):
