@@ -299,10 +299,12 @@ module tb #(
     s_pready  = pready;
     s_pslverr = pslverr;
     s_irq     = irq;
+`ifndef CHG_GATE_LEVEL
     s_active  = dut.u_bank.active;
     s_shadow  = dut.u_bank.shadow;
     s_good    = dut.u_bank.last_good;
     s_force   = dut.u_bank.clamp_force;
+`endif
   endfunction
 
   function automatic logic signed [63:0] out_sample(int lane);
@@ -374,7 +376,11 @@ module tb #(
   // falling edge, as the model's is.
   longint block_check_edge;
 
+  // A synthesized netlist keeps no unit hierarchy, so at gate level
+  // (CHG_GATE_LEVEL) the bank and snapshot checks are left out and only the
+  // ports are compared with the model.
   function automatic void check_bank_state();
+`ifndef CHG_GATE_LEVEL
     chg_bank_t          banks [3];
     chg_clamp_t         force_now;
     logic signed [63:0] expected;
@@ -399,6 +405,7 @@ module tb #(
         end
       end
     end
+`endif
   endfunction
 
   function automatic void check_snap_stat(int stat, int lane, string what, logic signed [63:0] seen);
@@ -408,6 +415,7 @@ module tb #(
   endfunction
 
   function automatic void check_snapshot();
+`ifndef CHG_GATE_LEVEL
     chg_snap_t          snap;
     logic signed [63:0] value;
     snap = dut.u_stats.snap;
@@ -437,6 +445,7 @@ module tb #(
     check_snap_stat(STAT_ENABLED, 0, "snapshot enabled", value);
     value = {1'b0, snap.info.block_log2};
     check_snap_stat(STAT_BLOCK_LOG2, 0, "snapshot block_log2", value);
+`endif
   endfunction
 
   function automatic void check_blocks();
@@ -626,6 +635,7 @@ module tb #(
 
   // the banks seen now hold the state after the previous edge
   function automatic void check_reference_banks();
+`ifndef CHG_GATE_LEVEL
     if (!checking) return;
     if (ref_active_known) compare_bank("reference active bank", ref_active, s_active);
     if (ref_shadow_known) begin
@@ -641,6 +651,7 @@ module tb #(
                 64'(longint'(ref_force[f].max)), 64'($signed(s_force[f].max)));
       end
     end
+`endif
   endfunction
 
   function automatic void land_swap();
