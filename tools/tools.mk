@@ -24,3 +24,9 @@ elab_define   = -D $(1)
 
 # $(call synth_run,FILELIST,TOP,SDC,OUT_DIR,DEFINES)
 synth_run     = $(SYN_BIN) tools/synth.tcl $(1) $(2) $(3) $(4) $(5)
+
+# ----------------------------------------------------------------------------
+# Layout, equivalence and gate level
+# ----------------------------------------------------------------------------
+
+include tools/pnr.mk
