@@ -19,7 +19,7 @@ JOBS         ?= 4
 BUILDS       := default b2w8c14 b4w14c20 b16w14c20 b16w8c14 b2w14c20
 cfg_of        = CFG_$(if $(filter default,$(1)),DEFAULT,$(shell echo $(1) | tr a-z A-Z))
 
-.PHONY: all ci lint test elab synth formal gate targets misadjust mutants clean model-test unit-test top-test verilator-test
+.PHONY: all ci lint test elab synth pnr formal gate targets misadjust mutants clean model-test unit-test top-test verilator-test
 
 all: lint test elab
 
@@ -81,6 +81,43 @@ synth:
 	@mkdir -p $(BUILD_DIR)/synth
 	$(call synth_run,$(RTL_LIST),$(TOP),syn/chg_tiadc.sdc,$(BUILD_DIR)/synth,CHG_BUILD=CFG_DEFAULT)
 	@python3 scripts/synth_summary.py $(BUILD_DIR)/synth
+
+# ----------------------------------------------------------------------------
+# Layout of one build, equivalence and gate-level test (outside ci)
+# ----------------------------------------------------------------------------
+
+PNR_BUILD    := b2w8c14
+PNR_DIR      := $(BUILD_DIR)/pnr
+PNR_FLOW     := $(PNR_DIR)/flow
+PNR_STAGE    := asap7/$(TOP)_$(PNR_BUILD)/base
+GATE_LIST    := dv/gate/gate.f
+GATE_TEST    := random
+GATE_SEED    := velvet
+GATE_ARGS    := +cycles=250000
+
+pnr:
+	rm -rf $(PNR_DIR)
+	mkdir -p $(PNR_DIR)/synth $(PNR_FLOW) $(PNR_DIR)/equiv/in $(PNR_DIR)/gate
+	$(call pnr_synth,$(RTL_LIST),$(TOP),syn/chg_tiadc.sdc,$(PNR_DIR)/synth,CHG_BUILD=$(call cfg_of,$(PNR_BUILD)))
+	$(call pnr_flow,pnr/config.mk,$(PNR_DIR)/synth/$(TOP).v,$(PNR_FLOW))
+
+# routed netlist against the RTL
+	$(call equiv_ref,$(RTL_LIST),$(TOP),$(PNR_DIR)/equiv/in/ref.v,CHG_BUILD=$(call cfg_of,$(PNR_BUILD)))
+	cp $(PNR_FLOW)/results/$(PNR_STAGE)/6_final.v $(PNR_DIR)/equiv/in/routed.v
+	cp -r $(PNR_DIR)/synth/stages $(PNR_DIR)/equiv/in/stages
+	$(call equiv_run,$(PNR_DIR)/equiv,$(TOP))
+
+# default build netlist in the top-level testbench
+	$(call synth_run,$(RTL_LIST),$(TOP),syn/chg_tiadc.sdc,$(PNR_DIR)/gate/synth,CHG_BUILD=CFG_DEFAULT) \
+	  > $(PNR_DIR)/gate/synth.log 2>&1
+	sed 's/^module $(TOP)(/module $(TOP)_netlist(/' $(PNR_DIR)/gate/synth/$(TOP).v > $(PNR_DIR)/gate/netlist.v
+	$(call gate_sim,$(GATE_LIST),$(PNR_DIR)/gate/netlist.v,$(MODEL_SRC),$(shell python3 -c \
+	  'import zlib; print(zlib.crc32(b"$(GATE_SEED)") & 0x7FFFFFFF)'),$(call sim_define,CHG_GATE_LEVEL) \
+	  +test=$(GATE_TEST) +seed_name=$(GATE_SEED) $(GATE_ARGS)) > $(PNR_DIR)/gate/gate.log 2>&1; \
+	  echo $$? > $(PNR_DIR)/gate/exit_code
+
+	python3 scripts/pnr_summary.py --reports $(PNR_FLOW)/reports/$(PNR_STAGE) \
+	  --logs $(PNR_FLOW)/logs/$(PNR_STAGE) --equiv $(PNR_DIR)/equiv/exit_code --gate $(PNR_DIR)/gate
 
 # ----------------------------------------------------------------------------
 # Algorithm gate on the C model (converter model in NumPy and SciPy)
