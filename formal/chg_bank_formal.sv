@@ -75,44 +75,25 @@ module chg_bank_formal (
   );
 
   // ==========================================================================
-  // Helpers
+  // Environment
   // ==========================================================================
 
-  function automatic logic lane_in_clamps(chg_coef_t coef, chg_clamp_t clamp);
-    return coef.k >= clamp[FIELD_K].min && coef.k <= clamp[FIELD_K].max
-        && coef.g >= clamp[FIELD_G].min && coef.g <= clamp[FIELD_G].max
-        && coef.s >= clamp[FIELD_S].min && coef.s <= clamp[FIELD_S].max
-        && coef.b >= clamp[FIELD_B].min && coef.b <= clamp[FIELD_B].max;
-  endfunction
-
-  function automatic logic clamps_ordered(chg_clamp_t clamp);
-    logic ordered;
-    ordered = 1'b1;
-    for (int field = 0; field < NUM_FIELDS; field++) begin
-      ordered &= (clamp[field].min <= clamp[field].max);
-    end
-    return ordered;
-  endfunction
+  `include "chg_bank_env.svh"
 
   // ==========================================================================
   // Previous cycle
   // ==========================================================================
 
-  logic       reset_seen = 1'b0;
   logic       observed;
-  logic       staged_locked;
   logic       expected_pending;
   logic       expected_commit;
   logic       swap_due;
   logic       commit_due;
-  chg_clamp_t past_staged;
   chg_clamp_t past_clamp_force;
   chg_bank_t  past_active;
   chg_bank_t  past_shadow;
 
   always_ff @(posedge clk) begin
-    reset_seen       <= reset_seen || !rst_n;
-    past_staged      <= clamp_staged;
     past_clamp_force <= clamp_force;
     past_active      <= active;
     past_shadow      <= shadow;
@@ -123,41 +104,17 @@ module chg_bank_formal (
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       observed         <= 1'b0;
-      staged_locked    <= 1'b0;
       expected_pending <= 1'b0;
       expected_commit  <= 1'b0;
       swap_due         <= 1'b0;
       commit_due       <= 1'b0;
     end else begin
       observed         <= 1'b1;
-      staged_locked    <= swap_pending || commit;
       expected_pending <= (expected_pending && !swap_point) || eng_swap_req || commit;
       expected_commit  <= (expected_commit && !swap_point) || commit;
       swap_due         <= swap_point && expected_pending;
       commit_due       <= swap_point && expected_commit;
     end
-  end
-
-  // ==========================================================================
-  // Environment
-  // ==========================================================================
-
-  // Requests that the rest of the design keeps apart (software against the
-  // engine, revert against engine writes) are left free, because the proof
-  // holds without them.
-  always_comb begin
-    // power-on reset from chg_reset_sync
-    e_reset_first : assume (reset_seen || !rst_n);
-
-    // chg_regs refuses a commit while a staged minimum lies above its maximum
-    e_commit_ordered : assume (!commit || clamps_ordered(clamp_staged));
-
-    // chg_regs refuses clamp writes while a swap is pending, and the commit
-    // itself is the only write of its cycle
-    e_staged_held : assume (!staged_locked || clamp_staged == past_staged);
-
-    // chg_adapt saturates every engine write to the clamps in force
-    e_engine_in_clamps : assume (!eng_wr.valid || lane_in_clamps(eng_wr.coef, clamp_force));
   end
 
   // ==========================================================================

@@ -148,6 +148,27 @@ module chg_correct #(
   a_ovr_aligned :
   assert property (check_settled && out.valid |-> out.ovr == $past(win.ovr, TAG_STAGES))
   else $error("chg_correct: overrange tag misaligned");
+
+  // The lanes take their D3 products from the active bank on the edge that
+  // moves the word out of D2, so the bank seen with the first word in D2 is
+  // the image of the whole block.
+  bank_t check_image;
+  logic  check_image_known;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_image       <= '0;
+      check_image_known <= 1'b0;
+    end else if (tag_pipe[0].blk_start) begin
+      check_image       <= active;
+      check_image_known <= 1'b1;
+    end
+  end
+
+  a_block_one_image :
+  assert property (check_image_known && tag_pipe[0].valid && !tag_pipe[0].blk_start
+                   |-> active == check_image)
+  else $error("chg_correct: bank image changed inside a block");
 `endif
 
 endmodule

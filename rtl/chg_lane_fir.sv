@@ -216,6 +216,33 @@ module chg_lane_fir #(
   a_tie_to_even :
   assert property (check_valid_d7 && !sat && (check_error == HALF || check_error == -HALF) |-> !y[0])
   else $error("chg_lane_fir: tie not rounded to even");
+
+  // one bank image per word
+  coef_t                     check_coef_d3;
+  logic signed [OUTER_W-1:0] check_diff_d3;
+  logic signed [OUTER_W-1:0] check_sum_d3;
+  logic                      check_products;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_coef_d3 <= '0;
+      check_diff_d3 <= '0;
+      check_sum_d3  <= '0;
+    end else begin
+      check_coef_d3 <= coef;
+      check_diff_d3 <= outer_diff_d2;
+      check_sum_d3  <= outer_sum_d2;
+    end
+  end
+
+  assign check_products = (center_d3 == CENTER_W'(check_coef_d3.g) * CENTER_W'(x_d3))
+      && (skew_d3 == PRODUCT_W'(check_coef_d3.s) * PRODUCT_W'(check_diff_d3))
+      && (band_d3 == PRODUCT_W'(check_coef_d3.b) * PRODUCT_W'(check_sum_d3))
+      && (offset_d3 == check_coef_d3.k);
+
+  a_products_one_image :
+  assert property (check_products)
+  else $error("chg_lane_fir: D3 products read the coefficients of different edges");
 `endif
 
 endmodule
