@@ -505,6 +505,60 @@ module chg_stats #(
   a_window_starts_even :
   assert property (out.blk_start |-> !window_odd && !prev_acc)
   else $error("chg_stats: window started inside another window");
+
+  // Each sum stays within the words added since the last clear times the
+  // largest term, and that bound fits every accumulator at 2^24 words.
+  localparam longint BOUND_WORDS = longint'(1) << BLOCK_LOG2_MAX;
+  localparam longint BOUND_SAMPLE = longint'(1) << (W - 1);
+  localparam longint BOUND_PRODUCT = longint'(1) << (2 * W - 2);
+  localparam longint BOUND_CROSS = longint'(CROSS_TERMS) * BOUND_PRODUCT;
+
+  logic [COUNT_W:0] check_words;
+  logic             check_bounded;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_words <= '0;
+    end else if (window_done) begin
+      check_words <= '0;
+    end else if (term_acc) begin
+      check_words <= check_words + 1'b1;
+    end
+  end
+
+  function automatic logic in_bound(logic signed [CHECK_W-1:0] value, longint limit, longint words);
+    return value <= limit * words && value >= -(limit * words);
+  endfunction
+
+  always_comb begin
+    longint words;
+    words         = longint'(check_words);
+    check_bounded = (words <= BOUND_WORDS);
+    for (int lane = 0; lane < LANES; lane++) begin
+      check_bounded &= in_bound(CHECK_W'(mean_sum[lane]), BOUND_SAMPLE, words);
+      check_bounded &= in_bound(CHECK_W'(alt_sum[lane]), BOUND_SAMPLE, words);
+      check_bounded &= in_bound(CHECK_W'($signed({1'b0, power_total[lane]})), BOUND_PRODUCT, words);
+      check_bounded &= in_bound(CHECK_W'($signed(pair_total[lane])), BOUND_PRODUCT, words);
+      check_bounded &= in_bound(CHECK_W'($signed(lag_total[lane])), BOUND_PRODUCT, words);
+    end
+    check_bounded &= in_bound(CHECK_W'($signed(minus_total)), BOUND_CROSS, words);
+    check_bounded &= in_bound(CHECK_W'($signed(plus_total)), BOUND_CROSS, words);
+    check_bounded &= (longint'(clip_sum) <= words) && (longint'(sat_sum) <= words);
+  end
+
+  initial begin
+    a_bound_fits :
+    assert (BOUND_WORDS * BOUND_SAMPLE < (longint'(1) << (MEAN_W - 1))
+            && BOUND_WORDS * BOUND_PRODUCT < (longint'(1) << POWER_W)
+            && BOUND_WORDS * BOUND_PRODUCT < (longint'(1) << (PAIR_W - 1))
+            && BOUND_WORDS * BOUND_CROSS < (longint'(1) << (CROSS_W - 1))
+            && BOUND_WORDS < (longint'(1) << COUNT_W))
+    else $error("chg_stats: an accumulator is too narrow for 2^24 words");
+  end
+
+  a_accumulators_bounded :
+  assert property (check_bounded)
+  else $error("chg_stats: accumulator beyond the words added times the largest term");
 `endif
 
 endmodule
