@@ -1,5 +1,5 @@
 # ============================================================================
-# Makefile : lint, test, elaboration and synthesis of Chegutu-TIADC
+# Makefile : lint, tests, coverage, proofs and synthesis of Chegutu-TIADC
 # ============================================================================
 
 include tools/tools.mk
@@ -19,11 +19,11 @@ JOBS         ?= 4
 BUILDS       := default b2w8c14 b4w14c20 b16w14c20 b16w8c14 b2w14c20
 cfg_of        = CFG_$(if $(filter default,$(1)),DEFAULT,$(shell echo $(1) | tr a-z A-Z))
 
-.PHONY: all ci lint test elab synth formal gate targets misadjust mutants clean model-test unit-test top-test verilator-test
+.PHONY: all ci lint test elab synth formal coverage gate targets misadjust mutants clean model-test unit-test top-test verilator-test
 
 all: lint test elab
 
-ci: lint test elab mutants
+ci: lint test elab coverage formal mutants
 
 # ----------------------------------------------------------------------------
 # Lint
@@ -70,8 +70,10 @@ top-test:
 	@python3 scripts/run_tests.py --list dv/tests/cases/regress.list --out $(BUILD_DIR)/test --jobs $(JOBS) \
 	  --command '$(call sim_run,$(TB_LIST),$(MODEL_SRC),tb,{seed},$(call sim_define,CHG_BUILD={cfg}) $(call sim_random,{seed}) +test={test} +seed_name={seed_name} {plusargs})'
 
+# The Verilator runs are built for coverage, which the coverage target reads.
 verilator-test:
-	@python3 scripts/run_tests.py --list dv/tests/cases/verilator.list --out $(BUILD_DIR)/test --jobs $(JOBS) --verilator
+	@python3 scripts/run_tests.py --list dv/tests/cases/verilator.list --out $(BUILD_DIR)/test --jobs $(JOBS) \
+	  --verilator --coverage
 
 # ----------------------------------------------------------------------------
 # Synthesis
@@ -115,9 +117,34 @@ misadjust: $(PYLIB)/.installed
 # Formal proofs
 # ----------------------------------------------------------------------------
 
+# Each .sby file runs its tasks two at a time, and FORMAL_JOBS files run at
+# once. Any task that does not end in PASS fails the target.
+SBY_FILES    := $(sort $(wildcard formal/*.sby))
+SBY_NAMES    := $(patsubst formal/%.sby,%,$(SBY_FILES))
+FORMAL_JOBS  ?= 3
+
 formal:
 	@mkdir -p $(BUILD_DIR)/formal
-	sby -f -j 2 --prefix $(BUILD_DIR)/formal/chg_bank formal/chg_bank.sby
+	-@$(MAKE) --no-print-directory -j $(FORMAL_JOBS) $(addprefix formal-,$(SBY_NAMES))
+	@python3 scripts/formal_summary.py --out $(BUILD_DIR)/formal $(SBY_FILES)
+
+formal-%:
+	@rm -rf $(BUILD_DIR)/formal/$*_*
+	sby -f -j 2 --prefix $(BUILD_DIR)/formal/$* formal/$*.sby > $(BUILD_DIR)/formal/$*.log 2>&1 \
+	  || { tail -n 20 $(BUILD_DIR)/formal/$*.log; exit 1; }
+
+# ----------------------------------------------------------------------------
+# Coverage
+# ----------------------------------------------------------------------------
+
+COVERAGE_DIR := $(BUILD_DIR)/coverage
+
+coverage: verilator-test
+	@rm -rf $(COVERAGE_DIR) && mkdir -p $(COVERAGE_DIR)
+	verilator_coverage --write $(COVERAGE_DIR)/merged.dat $$(cat $(BUILD_DIR)/test/verilator_verilator_coverage.txt)
+	verilator_coverage --annotate $(COVERAGE_DIR)/annotated $(COVERAGE_DIR)/merged.dat > /dev/null
+	@python3 scripts/coverage_summary.py $(COVERAGE_DIR)/merged.dat --exclusions dv/tests/coverage_exclusions.list \
+	  --plan doc/verification_plan.rst --json $(COVERAGE_DIR)/summary.json --missed $(COVERAGE_DIR)/missed.txt
 
 # ----------------------------------------------------------------------------
 # Mutants

@@ -19,6 +19,7 @@ import sys
 import zlib
 
 KNOWN_FAILURES = "dv/tests/known_failures.list"
+COVER_POINTS = "dv/tb/chg_cover.sv"
 TIMEOUT_S = 900
 
 
@@ -73,9 +74,14 @@ def run_one(test, args, verilator_bins):
     seed = seed_of(test["seed_name"])
     plusargs = " ".join(test["plusargs"])
     if args.verilator:
-        binary = verilator_bins[test["build"]]
+        binary = verilator_bins[bench_of(test)]
         command = (f"{binary} +verilator+seed+{seed} +verilator+rand+reset+2 +test={test['test']} "
                    f"+seed_name={test['seed_name']} {plusargs}")
+        if args.coverage:
+            coverage_file = os.path.join(work, "coverage.dat")
+            if os.path.exists(coverage_file):
+                os.remove(coverage_file)
+            command += f" +verilator+coverage+file+{coverage_file}"
     else:
         filelist, top = unit_fields(test)
         command = args.command.format(filelist=filelist, top=top, cfg=cfg_of(test["build"]), seed=seed,
@@ -103,9 +109,15 @@ def run_one(test, args, verilator_bins):
     return {"name": name, "passed": passed, "code": code, "verdict": verdict}
 
 
-def build_one_verilator(build, args):
+def bench_of(test):
+    filelist, top = unit_fields(test) if ".f:" in test["test"] else ("dv/tb/tb.f", "tb")
+    return test["build"], filelist, top
+
+
+def build_one_verilator(bench, args):
+    build, filelist, top = bench
     root = os.getcwd()
-    folder = os.path.abspath(os.path.join(args.out, "verilator", build))
+    folder = os.path.abspath(os.path.join(args.out, "verilator", build if top == "tb" else f"{build}.{top}"))
     os.makedirs(folder, exist_ok=True)
     # The tests are inlined into one coroutine of some 10^5 lines, which the
     # C++ compiler takes up to two hours to optimize, so it is built at -O0.
@@ -113,20 +125,21 @@ def build_one_verilator(build, args):
                "--x-assign", "unique", "--x-initial", "unique", "-j", "2",
                "-MAKEFLAGS", "OPT_FAST=-O0",
                "-Mdir", folder, "-o", "tb_sim", f"+define+CHG_BUILD={cfg_of(build)}",
-               "-Irtl", "-Idv/tb", "-f", "dv/tb/tb.f", os.path.join(root, "dv/model/chg_model.c"),
-               "-CFLAGS", f"-I{root}/include -I{root}/dv/model", "--top-module", "tb"]
+               "-Irtl", "-Idv/tb", "-f", filelist, os.path.join(root, "dv/model/chg_model.c"),
+               "-CFLAGS", f"-I{root}/include -I{root}/dv/model", "--top-module", top]
     if args.coverage:
         command[1:1] = ["--coverage-line", "--coverage-user"]
+        command[command.index("--top-module"):command.index("--top-module")] = [COVER_POINTS]
     result = subprocess.run(command, capture_output=True, text=True)
     with open(os.path.join(folder, "build.txt"), "w") as handle:
         handle.write(" ".join(command) + "\n" + result.stdout + result.stderr)
     if result.returncode != 0:
-        sys.exit(f"Verilator build of {build} failed, see {folder}/build.txt")
-    return build, os.path.join(folder, "tb_sim")
+        sys.exit(f"Verilator build of {build} {top} failed, see {folder}/build.txt")
+    return bench, os.path.join(folder, "tb_sim")
 
 
-def build_verilator(builds, args):
-    return dict(build_one_verilator(build, args) for build in sorted(builds))
+def build_verilator(benches, args):
+    return dict(build_one_verilator(bench, args) for bench in sorted(benches))
 
 
 def main():
@@ -143,7 +156,7 @@ def main():
     if not tests:
         sys.exit(f"{args.list}: no tests")
     known = read_known(KNOWN_FAILURES)
-    verilator_bins = build_verilator({t["build"] for t in tests}, args) if args.verilator else {}
+    verilator_bins = build_verilator({bench_of(t) for t in tests}, args) if args.verilator else {}
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         results = list(pool.map(lambda test: run_one(test, args, verilator_bins), tests))
@@ -160,6 +173,16 @@ def main():
     os.makedirs(args.out, exist_ok=True)
     with open(os.path.join(args.out, f"{tag}.json"), "w") as handle:
         json.dump(results, handle, indent=1)
+    if args.coverage:
+        # the coverage summary merges exactly the files of this run
+        with open(os.path.join(args.out, f"{tag}_coverage.txt"), "w") as handle:
+            for test in tests:
+                path = os.path.join(os.path.abspath(args.out), test_name(test), "coverage.dat")
+                if os.path.exists(path):
+                    handle.write(path + "\n")
+                else:
+                    print(f"no coverage data from {test_name(test)}")
+                    failed += 1
     print(f"{args.list}: {len(tests) - failed} of {len(tests)} passed or known")
     sys.exit(1 if failed else 0)
 
