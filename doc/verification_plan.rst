@@ -39,21 +39,26 @@ from 0.02 to 0.08 of the full rate, falls by less than 20 dB). The coherent
 case must stay frozen and the cases with a preset B must move B toward the
 other lanes. ``rtl_targets.py`` applies the same targets to the RTL.
 
-The bank swap and the clamps are proved on ``chg_bank`` at b2w8c14 with
-SymbiYosys (section 5). Mutants are one-line operator faults listed in
+The bank swap and the clamps, one bank image per word and the widths of the
+statistics accumulators are proved with SymbiYosys (section 5). Mutants are one-line operator faults listed in
 ``dv/mutants/table.csv``. Each is applied to a copy of the RTL and run against
 a named test, and it counts as killed only when the simulator reports an
-error (a check, an assertion or the watchdog). Coverage will be collected
-with Verilator. The target is 90% line and 90% branch coverage of ``rtl/``
-and every cover point of section 4.
+error (a check, an assertion or the watchdog). Line and branch coverage of
+``rtl/`` is collected with Verilator over the runs of ``verilator.list``, top
+and unit benches on two builds. The target is 90% line and 90% branch
+coverage and every cover point of section 4 hit. Points inside assertion code
+and the other exclusions of ``dv/tests/coverage_exclusions.list`` are left
+out, each with its reason, and a point counts once per source location, hit
+when any instance in any run reached it.
 
 2. Runs
 =======
 
 The runs and their state in continuous integration are listed below.
-``make ci`` runs ``lint``, ``test``, ``elab`` and ``mutants``, and ``make
-test`` runs ``model-test``, ``unit-test``, ``top-test`` and
-``verilator-test``. A run named in ``dv/tests/known_failures.list`` is run
+``make ci`` runs ``lint``, ``test``, ``elab``, ``coverage``, ``formal`` and
+``mutants``, and ``make test`` runs ``model-test``, ``unit-test``,
+``top-test`` and ``verilator-test``. The Verilator runs are built with
+coverage, and ``make coverage`` merges their data. A run named in ``dv/tests/known_failures.list`` is run
 and reported, but its failure does not fail continuous integration.
 
 ===============  =======================  ===  ============================================
@@ -64,16 +69,17 @@ model self-test  ``make model-test``      yes  ``test_model.c``
 unit tests       ``make unit-test``       yes  ``unit.list``, two benches on three builds
 top tests        ``make top-test``        yes  ``regress.list``, 168 runs on six builds,
                                                167 pass and 1 known failure
-Verilator tests  ``make verilator-test``  yes  ``verilator.list``, 14 top runs
+Verilator tests  ``make verilator-test``  yes  ``verilator.list``, 14 top and 4 unit runs
 elaboration      ``make elab``            yes  synthesis elaboration check, six builds
 mutants          ``make mutants``         yes  30 rows, 29 killed, M10 waived as equivalent
-formal           ``make formal``          no   ``chg_bank`` proof, about 1.5 minutes
+formal           ``make formal``          yes  three proofs, seven tasks (section 5)
 algorithm gate   ``make gate``            no   results in design specification section 9.2
 misadjustment    ``make misadjust``       no   results in design specification section 9.1
 RTL targets      ``make targets``         no   no result recorded yet
 long tests       none                     no   ``long.list``, 216 top runs
 synthesis        ``make synth``           no   default build
-coverage         none                     no   not run (``run_tests.py --coverage``)
+coverage         ``make coverage``        yes  99.2% of lines, 98.4% of branches, 44 of 44
+                                               cover points hit (section 4)
 layout           none                     no   not run, nor routed-netlist equivalence
                                                and gate-level simulation
 ===============  =======================  ===  ============================================
@@ -171,58 +177,137 @@ bandwidth      top    closed loop with bandwidth mismatch alone                 
 tracking_long  top    long run in the tracking gear, common mode of each field held    R12
 irq_causes     top    each interrupt cause alone, W1C at the edge that sets the        none
                       cause, CLEAR_COUNTERS at the edge of an increment
-coverage       all    cover points of section 4, line and branch coverage (Verilator)  none
 =============  =====  ===============================================================  =======
 
 4. Cover points
 ===============
 
-The cover points are listed below. No covergroup or cover property collects
-them yet and coverage has not been run, so the last column names the test
-written to reach each event, and no hit has been measured.
+The last ``make coverage`` measured the figures below over the 18 runs of
+``verilator.list``.
 
-======================  ============================================  ===========================
-Cover point             Event                                         Reached by (not measured)
-======================  ============================================  ===========================
-commit_on_swap_point    commit acting at the swap-point edge          commit_edges, test_model
-commit_off_swap_point   commit acting around a block start            commit_edges
-shadow_refused_owned    shadow write refused in an enabled block      block_edges, random
-shadow_refused_pending  shadow write or commit refused, swap pending  r5_enable, r5_disable,
-                                                                      block_edges
-clamp_refused_pending   clamp write refused, commit pending           r13_clamp
-commit_refused_clamps   commit refused, a minimum above its maximum   r13_clamp
-log2_at_start_edge      BLOCK_LOG2 written at a block-start edge      block_edges, gear_length
-freeze_<reason>         each of the six freeze reasons                chg_error_tb, clip_burst,
-                                                                      tones, s1_coherent
-clip_at_limit           CLIP_COUNT at CLIP_LIMIT and one above        clip_burst
-b_frozen                qualified block with B frozen                 chg_error_tb, chg_adapt_tb
-d_negative_both         qualified blocks with D < 0 and with D >= 0   chg_error_tb, chg_adapt_tb
-revert_<gear>           revert in acquisition and in tracking         r9_revert, chg_adapt_tb
-gear_change             acquisition to tracking                       gear_length, adapt, loop
-irq_<cause>             each of the nine interrupt causes             six in regmap, fg_bank,
-                                                                      r9_revert, gear_length
-w1c_with_set            W1C clear at the edge that sets the cause     planned (irq_causes)
-overrange_lane_<m>      overrange on each lane                        regmap, clip_burst
-gap_<place>             invalid word inside a window and right after  random
-output_saturation       saturated output lane                         r7_saturation, two_lanes
-error_saturation        error at the limit of its range               chg_error_tb
-reset_mid_block         reset in mid-block                            reset_mid, reset_converge
-apb_first_cycle         APB access in the first cycle after reset     reset_mid, reset_converge
-apb_held_in_reset       transfer started in reset, served after it    reset_mid
-two_lane_neighbors      outer taps across words with two lanes        two_lanes at b2 builds
-tone_<parity>           tone at k*fs/(2*LANES), odd k and even k      tones, chg_error_tb
-leakage_and_magnitude   updates with leakage and in magnitude mode    chg_adapt_tb
-======================  ============================================  ===========================
+========  ===  ======  ========  ======  ======
+Measure   Hit  Points  Excluded  Figure  Target
+========  ===  ======  ========  ======  ======
+lines     356  359     96        99.2%   90%
+branches  248  252     76        98.4%   90%
+========  ===  ======  ========  ======  ======
+
+The points still missed are a bank field above its clamp maximum at a write or
+commit (``chg_bank``), the two holes of the clamp windows in the address
+decode and the default arms of the two statistics read-back selectors
+(``chg_regs``), and the saturation of the update counter, which takes 65,535
+counted updates (``chg_adapt``). ``make coverage`` writes them to
+``build/coverage/missed.txt``.
+
+The cover points are cover properties named ``cp_`` and the point's name in
+``dv/tb/chg_cover.sv``, bound into ``chg_tiadc``, ``chg_error`` and
+``chg_adapt`` in the Verilator coverage builds, so the unit benches count
+toward the points of their units. ``make coverage`` reports each point as hit
+or missed over all runs of ``verilator.list``, and a miss fails the target.
+The points are listed below with the runs that reached them in the last
+``make coverage``, unit benches first, and every point was hit.
+
+======================  ==============================================  ==================================  ======
+Cover point             Event                                           Reached by (measured)               Result
+======================  ==============================================  ==================================  ======
+commit_on_swap_point    commit accepted at the swap-point edge          commit_edges                        hit
+commit_off_swap_point   commit accepted one to three edges after a      random, commit_edges, r5_disable    hit
+                        swap point
+shadow_refused_owned    shadow write refused in an enabled block        random                              hit
+shadow_refused_pending  shadow write or commit refused, swap pending    random, r5_disable, r5_enable       hit
+clamp_refused_pending   clamp write refused, commit pending             random, r13_clamp                   hit
+commit_refused_clamps   commit refused, a minimum above its maximum     random, r13_clamp                   hit
+log2_at_start_edge      BLOCK_LOG2 written at a block-start edge        random                              hit
+freeze_disabled         frozen block, adaptation disabled               chg_error_tb, random, adapt and 6   hit
+                                                                        more
+freeze_aborted          frozen block, stream gap in the window          chg_error_tb, random, adapt and 6   hit
+                                                                        more
+freeze_low_power        frozen block, power below LOW_POWER             chg_error_tb, random                hit
+freeze_clipping         frozen block, CLIP_COUNT above CLIP_LIMIT       chg_error_tb, random, commit_edges  hit
+                                                                        and 3 more
+freeze_degenerate       frozen block, degenerate statistics             chg_error_tb, random                hit
+freeze_coherent         frozen block, coherent input                    chg_error_tb, random                hit
+clip_at_limit           CLIP_COUNT equal to CLIP_LIMIT                  chg_error_tb, random, two_lanes     hit
+clip_above_limit        CLIP_COUNT one above CLIP_LIMIT                 chg_error_tb, random                hit
+b_frozen                qualified block with B frozen                   chg_error_tb, random, adapt         hit
+d_negative              qualified block with D < 0                      chg_error_tb, random, adapt and 2   hit
+                                                                        more
+d_positive              qualified block with D >= 0                     chg_error_tb, random, adapt and 1   hit
+                                                                        more
+revert_acquisition      revert in the acquisition gear                  chg_adapt_tb, random                hit
+revert_tracking         revert in the tracking gear                     chg_adapt_tb, random, adapt         hit
+gear_change             acquisition to tracking                         chg_adapt_tb, random, adapt         hit
+irq_block_done          BLOCK_DONE cause                                random, adapt, commit_edges and 5   hit
+                                                                        more
+irq_swap                SWAP cause                                      random, adapt, commit_edges and 5   hit
+                                                                        more
+irq_commit_done         COMMIT_DONE cause                               random, adapt, commit_edges and 5   hit
+                                                                        more
+irq_gear_change         GEAR_CHANGE cause                               random, adapt                       hit
+irq_freeze              FREEZE cause                                    random, adapt, commit_edges and 5   hit
+                                                                        more
+irq_revert              REVERT cause                                    random, adapt                       hit
+irq_overrange           OVERRANGE cause                                 random, commit_edges, fg_bank and   hit
+                                                                        5 more
+irq_stream_gap          STREAM_GAP cause                                random, adapt, commit_edges and 8   hit
+                                                                        more
+irq_out_sat             OUT_SAT cause                                   random, adapt, commit_edges and 4   hit
+                                                                        more
+w1c_with_set            W1C clear at the edge that sets its cause       random                              hit
+overrange_every_lane    overrange seen on every lane of the build       random, commit_edges, fg_bank and   hit
+                                                                        5 more
+gap_in_window           invalid word inside a window                    random, adapt, commit_edges and 8   hit
+                                                                        more
+gap_after_window        invalid word right after a window               random, fg_bank                     hit
+output_saturation       saturated output lane                           random, adapt, commit_edges and 4   hit
+                                                                        more
+error_saturation        error at the limit of its range                 chg_error_tb                        hit
+reset_mid_block         reset with words in the pipeline                random, commit_edges, r5_enable     hit
+                                                                        and 1 more
+apb_first_cycle         APB access in the first cycle after reset       reset_mid                           hit
+apb_held_in_reset       transfer set up in reset, served after it       reset_mid                           hit
+two_lane_neighbors      outer taps across words with two lanes          random, adapt, commit_edges and 8   hit
+                                                                        more
+tone_odd                snapshot with an alternating sum of 1/16 full   chg_error_tb                        hit
+                        scale on some lane and small means, as from a
+                        tone at k*fs/(2*LANES) with k odd
+tone_even               snapshot with lane means of 1/16 full scale of  chg_error_tb                        hit
+                        both signs and small alternating sums, as from
+                        a tone at k*fs/(2*LANES) with k even
+leakage_update          engine update with leakage on                   chg_adapt_tb, random                hit
+magnitude_update        engine update in magnitude mode                 chg_adapt_tb, random                hit
+======================  ==============================================  ==================================  ======
 
 5. Formal proofs
 ================
 
-``make formal`` runs ``formal/chg_bank.sby``, which reads ``chg_bank`` and the
-harness ``formal/chg_bank_formal.sv`` at b2w8c14 through the slang front end
-of Yosys. The proof by k-induction (depth 6) closes at k = 2, the bounded
-check runs to depth 16, and the cover task (depth 8) reaches its three
-covers. The run takes about 1.5 minutes and is not part of continuous
-integration.
+``make formal`` runs every ``.sby`` file of ``formal/`` through the slang
+front end of Yosys, three files at a time and two tasks of each at a time.
+The target fails unless every task ends in PASS, so an undecided proof, a
+time-out or an error fails it. The proofs, their sizes and their results are
+listed below. The run times were taken one file at a time on a loaded
+machine.
+
+=========  =====================  ==============  ========  =============================  =======
+File       Units                  Size            Engine    Result                         Minutes
+=========  =====================  ==============  ========  =============================  =======
+chg_bank   chg_bank               b2w8c14         yices     k-induction (depth 6) passes,  2.7
+                                                            bmc to depth 16 passes,
+                                                            3 covers reached
+chg_mix    chg_correct, chg_bank  2 lanes, 4-bit  yices     k-induction (depth 6) passes,  0.5
+                                  samples, 6-bit            3 covers reached
+                                  coefficients
+chg_stats  chg_stats              b2w8c14         bitwuzla  k-induction (depth 4) passes,  1.5
+                                                            1 cover reached
+=========  =====================  ==============  ========  =============================  =======
+
+Each property that is proved is also a concurrent assertion of its unit and
+runs in every simulation. A stale offset read in one lane, a swap away from
+the swap point and a lost carry in a power sum were each tried on a copy of
+the RTL and each failed its proof.
+
+5.1 Bank swap and clamps
+------------------------
 
 The harness models the pending swaps from the requests, apart from the unit.
 It assumes that reset comes first, that a commit arrives only with ordered
@@ -261,6 +346,56 @@ The covers ask for a commit swap, an engine swap that changes the active bank
 and a commit that saturates the bank. The same properties are concurrent
 assertions in ``chg_bank`` and run in every simulation.
 
+5.2 One bank image per word
+---------------------------
+
+The harness ``formal/chg_mix_formal.sv`` joins ``chg_correct`` and
+``chg_bank`` under the bank environment of section 5.1 (shared in
+``formal/chg_bank_env.svh``) and leaves the window free, so a block may start
+on any word and a swap may land with words of the old image still in the
+lane filters. It counts the landed swaps as bank generations and keeps the
+active bank of each generation from the cycle after its swap. Each word
+carries the generation of its block start, which is the generation after the
+swap that lands with it. A commit and a revert land as swaps, so they are
+covered by the same count.
+
+The property ``f_lane_reads_word_image`` holds for every lane and every valid
+word in D3: the lane's center, skew and band products and its offset equal
+the word's samples times that lane of the image of the word's generation.
+``f_block_generation`` and ``f_image_current`` are induction aids. At b2w8c14
+the three 14 by 9 bit products of each lane left the solver undecided after 10
+minutes, so the harness uses lanes of 4 bits and coefficients of 6 bits. The
+pipeline and swap timing do not depend on the widths.
+
+In simulation the property is split in two. ``a_products_one_image`` in
+``chg_lane_fir`` checks that the D3 products and offset of each lane come from
+the coefficients and samples of one edge, and ``a_block_one_image`` in
+``chg_correct`` checks that the active bank at the D3 edge of every word
+equals the bank at the D3 edge of its block's first word. The covers reach a
+word of the old image in D3 after a swap and after a commit, and a swap that
+lands a reverted bank.
+
+5.3 Statistics accumulator widths
+---------------------------------
+
+The harness ``formal/chg_stats_formal.sv`` drives ``chg_stats`` at b2w8c14
+with free output words and counts the words added since the last clear. It
+assumes that no word is added beyond 2^24 per window, the longest block, which
+the framer guarantees and ``a_window_length`` checks in simulation.
+
+The property ``f_accumulators_bounded`` is the inductive bound: every lane's
+mean and alternating sums lie within the word count times 2^(W-1), its power,
+pair and lag sums within the count times 2^(2W-2), the two cross sums within
+the count times (LANES-1) 2^(2W-2), and the clip and saturation counts at or
+below the count. ``f_bound_fits`` states that the bound at 2^24 words lies
+inside every accumulator, so a sum that keeps to the bound never wraps. The
+proof uses the split sums as built, each joined with its pending carry.
+
+The same bound is ``a_accumulators_bounded`` in ``chg_stats``, and
+``a_bound_fits`` checks the widths of every build at elaboration. Only the
+b2w8c14 widths are proved. The other builds rely on the same width formulas
+and on these two assertions.
+
 6. Review findings
 ==================
 
@@ -284,7 +419,7 @@ R9     ``r9_revert``, a revert in each gear with the default bounds     in CI
 R10    ``make gate`` at 2, 8 and 16 lanes, B follows the sign of D      not in CI
 R11    ``make gate`` level sweep and ``chg_error_tb``                   unit in CI, gate not in CI
 R12    ``chg_adapt_tb``, negative targets held with leakage             unit in CI, top test planned
-R13    ``r13_clamp`` and ``make formal`` (proved at b2w8c14)            top in CI, formal not in CI
+R13    ``r13_clamp`` and ``make formal`` (proved at b2w8c14)            in CI
 S1     ``s1_coherent`` and the coherent case of ``make gate``           top in CI, gate not in CI
 S2     ``chg_adapt_tb`` (B negated by the sign of D), ``make gate``     unit in CI, gate not in CI
 S3     ``make gate`` flat-noise case measures the miss (about 3 dB)     open, known issue
