@@ -11,6 +11,8 @@ bmc
 cover
 
 [options]
+# a proof still running after 15 minutes ends as TIMEOUT, which fails
+timeout 900
 prove: mode prove
 prove: depth 6
 bmc:   mode bmc

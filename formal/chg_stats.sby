@@ -10,6 +10,8 @@ prove
 cover
 
 [options]
+# a proof still running after 15 minutes ends as TIMEOUT, which fails
+timeout 900
 prove: mode prove
 prove: depth 4
 cover: mode cover
