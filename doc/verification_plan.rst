@@ -285,19 +285,19 @@ magnitude_update        engine update in magnitude mode                 chg_adap
 front end of Yosys, three files at a time and two tasks of each at a time.
 The target fails unless every task ends in PASS, so an undecided proof, a
 time-out or an error fails it. The proofs, their sizes and their results are
-listed below. The run times were taken one file at a time on a loaded
-machine.
+listed below. The run times were taken one file at a time on a shared
+machine, and the bounded check of ``chg_bank`` is the longest task.
 
 =========  =====================  ==============  ========  =============================  =======
 File       Units                  Size            Engine    Result                         Minutes
 =========  =====================  ==============  ========  =============================  =======
-chg_bank   chg_bank               b2w8c14         yices     k-induction (depth 6) passes,  2.7
+chg_bank   chg_bank               b2w8c14         yices     k-induction (depth 6) passes,  3.7
                                                             bmc to depth 16 passes,
                                                             3 covers reached
-chg_mix    chg_correct, chg_bank  2 lanes, 4-bit  yices     k-induction (depth 6) passes,  0.5
+chg_mix    chg_correct, chg_bank  2 lanes, 4-bit  yices     k-induction (depth 6) passes,  0.6
                                   samples, 6-bit            3 covers reached
                                   coefficients
-chg_stats  chg_stats              b2w8c14         bitwuzla  k-induction (depth 4) passes,  1.5
+chg_stats  chg_stats              b2w8c14         bitwuzla  k-induction (depth 4) passes,  0.7
                                                             1 cover reached
 =========  =====================  ==============  ========  =============================  =======
 
@@ -363,9 +363,9 @@ The property ``f_lane_reads_word_image`` holds for every lane and every valid
 word in D3: the lane's center, skew and band products and its offset equal
 the word's samples times that lane of the image of the word's generation.
 ``f_block_generation`` and ``f_image_current`` are induction aids. At b2w8c14
-the three 14 by 9 bit products of each lane left the solver undecided after 10
-minutes, so the harness uses lanes of 4 bits and coefficients of 6 bits. The
-pipeline and swap timing do not depend on the widths.
+the three 14 by 9 bit products of each lane left yices and bitwuzla undecided
+after 10 minutes, so the harness uses lanes of 4 bits and coefficients of 6
+bits. The pipeline and swap timing do not depend on the widths.
 
 In simulation the property is split in two. ``a_products_one_image`` in
 ``chg_lane_fir`` checks that the D3 products and offset of each lane come from
@@ -389,12 +389,15 @@ pair and lag sums within the count times 2^(2W-2), the two cross sums within
 the count times (LANES-1) 2^(2W-2), and the clip and saturation counts at or
 below the count. ``f_bound_fits`` states that the bound at 2^24 words lies
 inside every accumulator, so a sum that keeps to the bound never wraps. The
-proof uses the split sums as built, each joined with its pending carry.
+proof uses the split sums as built, each joined with its pending carry. It
+runs on bitwuzla, because yices had not closed the induction step after 8
+minutes.
 
 The same bound is ``a_accumulators_bounded`` in ``chg_stats``, and
-``a_bound_fits`` checks the widths of every build at elaboration. Only the
-b2w8c14 widths are proved. The other builds rely on the same width formulas
-and on these two assertions.
+``a_bound_fits`` checks the widths of the simulated build when a simulation
+starts. Only the b2w8c14 widths are proved. The other builds rely on the same
+width formulas and on these two assertions, which run on all six builds in
+``regress.list``.
 
 6. Review findings
 ==================
