@@ -285,19 +285,19 @@ magnitude_update        engine update in magnitude mode                 chg_adap
 front end of Yosys, three files at a time and two tasks of each at a time.
 The target fails unless every task ends in PASS, so an undecided proof, a
 time-out or an error fails it. The proofs, their sizes and their results are
-listed below. The run times were taken one file at a time on a shared
-machine, and the bounded check of ``chg_bank`` is the longest task.
+listed below. The run times were taken one file at a time in a clean clone,
+and the bounded check of ``chg_bank`` is the longest task.
 
 =========  =====================  ==============  ========  =============================  =======
 File       Units                  Size            Engine    Result                         Minutes
 =========  =====================  ==============  ========  =============================  =======
-chg_bank   chg_bank               b2w8c14         yices     k-induction (depth 6) passes,  3.7
+chg_bank   chg_bank               b2w8c14         yices     k-induction (depth 6) passes,  1.6
                                                             bmc to depth 16 passes,
                                                             3 covers reached
-chg_mix    chg_correct, chg_bank  2 lanes, 4-bit  yices     k-induction (depth 6) passes,  0.6
+chg_mix    chg_correct, chg_bank  2 lanes, 4-bit  yices     k-induction (depth 6) passes,  0.4
                                   samples, 6-bit            3 covers reached
                                   coefficients
-chg_stats  chg_stats              b2w8c14         bitwuzla  k-induction (depth 4) passes,  0.7
+chg_stats  chg_stats              b2w8c14         bitwuzla  k-induction (depth 4) passes,  0.6
                                                             1 cover reached
 =========  =====================  ==============  ========  =============================  =======
 
