@@ -11,6 +11,8 @@ bmc
 cover
 
 [options]
+# a proof still running after 15 minutes ends as TIMEOUT, which fails
+timeout 900
 prove: mode prove
 prove: depth 6
 bmc:   mode bmc
@@ -29,4 +31,5 @@ prep -top chg_bank_formal
 rtl/chg_pkg.sv
 rtl/chg_types.svh
 rtl/chg_bank.sv
+formal/chg_bank_env.svh
 formal/chg_bank_formal.sv
