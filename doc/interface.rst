@@ -272,7 +272,7 @@ Register    Bits     Field            Reset  Use
 QUAL        5:0      LOW_POWER        4      signed, low power freeze threshold
 QUAL        12:8     DEGEN_SHIFT      6      degenerate test
 QUAL        20:16    COH_SHIFT        4      coherent test on alt sums
-QUAL        28:24    MEAN_SHIFT       2      coherent test on mean spread
+QUAL        28:24    MEAN_SHIFT       0      coherent test on mean spread
 CLIP_LIMIT  24:0     CLIP_LIMIT       16     clipping freeze limit
 GUARD       3:0      REVERT_COUNT     4      bad blocks before a revert
 GUARD       12:8     BFREEZE_SHIFT    6      B freeze threshold
@@ -292,14 +292,14 @@ Offset  Bits     Field         ACQ reset  TRK reset  Use
 0x00    10:8     UP_RUN        2          3          same signs to raise q
 0x00    20:16    LEAK_SHIFT    0          0          0 disables leakage
 0x04    4:0      Q_MIN         2          0          step bounds of K
-0x04    12:8     Q_MAX         12         0
-0x04    20:16    Q_INIT        8          0
+0x04    12:8     Q_MAX         12         2
+0x04    20:16    Q_INIT        8          2
 0x08    4:0      Q_MIN         5          2          step bounds of G
-0x08    12:8     Q_MAX         11         2
-0x08    20:16    Q_INIT        8          2
+0x08    12:8     Q_MAX         11         5
+0x08    20:16    Q_INIT        8          5
 0x0C    4:0      Q_MIN         6          3          step bounds of S
-0x0C    12:8     Q_MAX         11         3
-0x0C    20:16    Q_INIT        7          3
+0x0C    12:8     Q_MAX         11         6
+0x0C    20:16    Q_INIT        7          6
 0x10    4:0      Q_MIN         0          0          step bounds of B
 0x10    12:8     Q_MAX         3          0
 0x10    20:16    Q_INIT        0          0
@@ -307,9 +307,22 @@ Offset  Bits     Field         ACQ reset  TRK reset  Use
 0x18    31:0     REVERT_BOUND  L<<(C+2)   L<<(C+2)   guard metric bound
 ======  =======  ============  =========  =========  ==========================
 
-In other builds the step bounds of G, S and B are those of the default build
-plus C - 18, and all step bounds are limited to 0 to C - 2. BLOCK_LOG2,
-UP_RUN, LEAK_SHIFT and the step bounds of K are the same in every build.
+In other builds every step bound is that of the default build plus C - 18,
+the 16-lane builds take a further 2 from Q_MIN of S, and all step bounds are
+limited to 0 to C - 2. BLOCK_LOG2, UP_RUN and LEAK_SHIFT are the same in
+every build. The resulting step bounds (Q_MIN/Q_MAX/Q_INIT) are listed
+below. The reasons are given in section 9.1 of the design specification.
+
+===========  =======  =======  =======  =====  =====  =====  =====  =====
+Build        ACQ K    ACQ G    ACQ S    ACQ B  TRK K  TRK G  TRK S  TRK B
+===========  =======  =======  =======  =====  =====  =====  =====  =====
+default      2/12/8   5/11/8   6/11/7   0/3/0  0/2/2  2/5/5  3/6/6  0/0/0
+b2w8c14      0/8/4    1/7/4    2/7/3    0/0/0  0/0/0  0/1/1  0/2/2  0/0/0
+b4w14c20     4/14/10  7/13/10  8/13/9   2/5/2  2/4/4  4/7/7  5/8/8  2/2/2
+b16w14c20    4/14/10  7/13/10  6/13/9   2/5/2  2/4/4  4/7/7  3/8/8  2/2/2
+b16w8c14     0/8/4    1/7/4    0/7/3    0/0/0  0/0/0  0/1/1  0/2/2  0/0/0
+b2w14c20     4/14/10  7/13/10  8/13/9   2/5/2  2/4/4  4/7/7  5/8/8  2/2/2
+===========  =======  =======  =======  =====  =====  =====  =====  =====
 
 5.10 COUNTERS (0x080 to 0x0AC, RO)
 ----------------------------------

@@ -205,10 +205,10 @@ package chg_pkg;
   // Reset values of the settings
   // ==========================================================================
 
-  // Step bounds of the default build (q_min, q_max, q_init) for K, G, S, B.
-  // The tap fields scale with the coefficient width of other builds.
+  // Step bounds (q_min, q_max, q_init) of K, G, S and B at C = 18 and eight
+  // lanes. Every field moves with the coefficient width of other builds.
   localparam int STEP_ACQ_BASE[NUM_FIELDS][3] = '{'{2, 12, 8}, '{5, 11, 8}, '{6, 11, 7}, '{0, 3, 0}};
-  localparam int STEP_TRK_BASE[NUM_FIELDS][3] = '{'{0, 0, 0}, '{2, 2, 2}, '{3, 3, 3}, '{0, 0, 0}};
+  localparam int STEP_TRK_BASE[NUM_FIELDS][3] = '{'{0, 2, 2}, '{2, 5, 5}, '{3, 6, 6}, '{0, 0, 0}};
   localparam int STEP_BASE_COEF_W             = 18;
 
   localparam int ACQ_BLOCK_LOG2_RESET = 14;
@@ -225,11 +225,19 @@ package chg_pkg;
     return Q_W'(limited);
   endfunction
 
+  // The skew floor drops at 16 lanes, where the smoothest skew pattern
+  // reaches e_s four times weaker than at eight.
+  function automatic int skew_floor_drop(chg_cfg_t cfg);
+    return (cfg.lanes > 8) ? 2 * (lane_bits(cfg) - 3) : 0;
+  endfunction
+
   function automatic step_cfg_t step_reset(chg_cfg_t cfg, bit tracking, int field);
     step_cfg_t step;
     int        shift;
-    shift        = (field == FIELD_K) ? 0 : int'(cfg.coef_w) - STEP_BASE_COEF_W;
-    step.q_min   = step_limit(cfg, (tracking ? STEP_TRK_BASE[field][0] : STEP_ACQ_BASE[field][0]) + shift);
+    int        floor_drop;
+    shift        = int'(cfg.coef_w) - STEP_BASE_COEF_W;
+    floor_drop   = (field == FIELD_S) ? skew_floor_drop(cfg) : 0;
+    step.q_min   = step_limit(cfg, (tracking ? STEP_TRK_BASE[field][0] : STEP_ACQ_BASE[field][0]) + shift - floor_drop);
     step.q_max   = step_limit(cfg, (tracking ? STEP_TRK_BASE[field][1] : STEP_ACQ_BASE[field][1]) + shift);
     step.q_init  = step_limit(cfg, (tracking ? STEP_TRK_BASE[field][2] : STEP_ACQ_BASE[field][2]) + shift);
     return step;
@@ -252,7 +260,7 @@ package chg_pkg;
     low_power:     6'sd4,
     degen_shift:   5'd6,
     coh_shift:     5'd4,
-    mean_shift:    5'd2,
+    mean_shift:    5'd0,
     bfreeze_shift: 5'd6,
     clip_limit:    25'd16,
     revert_count:  4'd4,

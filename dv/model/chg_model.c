@@ -562,7 +562,7 @@ static int engine_owns(const struct chg_model *m)
  * Reset
  * ============================================================================ */
 
-/* Q_MIN, Q_MAX and Q_INIT of K, G, S and B at C = 18 */
+/* Q_MIN, Q_MAX and Q_INIT of K, G, S and B at C = 18 and eight lanes */
 static const int step_acq_base[FIELDS][3] = {
   { 2, 12, 8 },
   { 5, 11, 8 },
@@ -571,18 +571,21 @@ static const int step_acq_base[FIELDS][3] = {
 };
 
 static const int step_trk_base[FIELDS][3] = {
-  { 0,  0, 0 },
-  { 2,  2, 2 },
-  { 3,  3, 3 },
+  { 0,  2, 2 },
+  { 2,  5, 5 },
+  { 3,  6, 6 },
   { 0,  0, 0 }
 };
 
-/* The tap fields move with the coefficient width, K does not. */
+/* Every field moves with the coefficient width. The skew floor drops at 16
+ * lanes, where the smoothest skew pattern reaches e_s 4x weaker than at 8. */
 static unsigned step_reset(const struct chg_model *m, int tracking, int field, int which)
 {
   int base  = tracking ? step_trk_base[field][which] : step_acq_base[field][which];
-  int shift = field == (int)CHG_FIELD_K ? 0 : m->coef_w - STEP_BASE_COEF_W;
+  int shift = m->coef_w - STEP_BASE_COEF_W;
 
+  if (field == (int)CHG_FIELD_S && which == 0 && m->lanes > 8)
+    shift -= 2 * (log2_of(m->lanes) - 3);
   return (unsigned)limit(base + shift, 0, m->coef_w - 2);
 }
 
@@ -638,7 +641,7 @@ void chg_model_reset(void *handle)
   m->low_power     = 4;
   m->degen_shift   = 6u;
   m->coh_shift     = 4u;
-  m->mean_shift    = 2u;
+  m->mean_shift    = 0u;
   m->bfreeze_shift = 6u;
   m->clip_limit    = 16u;
   m->revert_count  = 4u;

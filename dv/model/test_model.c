@@ -406,7 +406,7 @@ static void test_reset_values(struct bench *b)
   CHECK(b, reg_read(b, CHG_STATUS) == 0x000E0000u, "STATUS");
   CHECK(b, reg_read(b, CHG_IRQ_ENABLE) == 0u, "IRQ_ENABLE");
   CHECK(b, reg_read(b, CHG_VERDICT) == 0u, "VERDICT");
-  CHECK(b, reg_read(b, CHG_QUAL) == 0x02040604u, "QUAL");
+  CHECK(b, reg_read(b, CHG_QUAL) == 0x00040604u, "QUAL");
   CHECK(b, reg_read(b, CHG_CLIP_LIMIT) == 16u, "CLIP_LIMIT");
   CHECK(b, reg_read(b, CHG_GUARD) == 0x00400604u, "GUARD");
   CHECK(b, reg_read(b, CHG_GEAR_ACQ + CHG_GEAR_GOOD_BOUND) == 0x100000u, "GOOD_BOUND");
@@ -431,15 +431,19 @@ static void test_gear_reset(struct bench *b)
   static const struct gear_words builds[] = {
     { 8, 12, 18,
       { 0x20Eu, 0x080C02u, 0x080B05u, 0x070B06u, 0x000300u, 0x100000u, 0x800000u },
-      { 0x310u, 0x000000u, 0x020202u, 0x030303u, 0x000000u, 0x100000u, 0x800000u } },
-    /* G, S and B 4 lower, limited at 0 */
+      { 0x310u, 0x020200u, 0x050502u, 0x060603u, 0x000000u, 0x100000u, 0x800000u } },
+    /* every field 4 lower, limited at 0 */
     { 2, 8, 14,
-      { 0x20Eu, 0x080C02u, 0x040701u, 0x030702u, 0x000000u, 0x004000u, 0x020000u },
-      { 0x310u, 0x000000u, 0x000000u, 0x000000u, 0x000000u, 0x004000u, 0x020000u } },
-    /* G, S and B 2 higher */
+      { 0x20Eu, 0x040800u, 0x040701u, 0x030702u, 0x000000u, 0x004000u, 0x020000u },
+      { 0x310u, 0x000000u, 0x010100u, 0x020200u, 0x000000u, 0x004000u, 0x020000u } },
+    /* every field 2 higher */
     { 4, 14, 20,
-      { 0x20Eu, 0x080C02u, 0x0A0D07u, 0x090D08u, 0x020502u, 0x200000u, 0x1000000u },
-      { 0x310u, 0x000000u, 0x040404u, 0x050505u, 0x020202u, 0x200000u, 0x1000000u } }
+      { 0x20Eu, 0x0A0E04u, 0x0A0D07u, 0x090D08u, 0x020502u, 0x200000u, 0x1000000u },
+      { 0x310u, 0x040402u, 0x070704u, 0x080805u, 0x020202u, 0x200000u, 0x1000000u } },
+    /* every field 2 higher, the skew floor 2 lower at 16 lanes */
+    { 16, 14, 20,
+      { 0x20Eu, 0x0A0E04u, 0x0A0D07u, 0x090D06u, 0x020502u, 0x800000u, 0x4000000u },
+      { 0x310u, 0x040402u, 0x070704u, 0x080803u, 0x020202u, 0x800000u, 0x4000000u } }
   };
   size_t   index;
   unsigned word, seen;

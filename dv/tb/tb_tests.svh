@@ -815,18 +815,19 @@
   endfunction
 
   // Reset step bounds of the default build, (q_min, q_max, q_init) of K, G,
-  // S and B. Other builds add C - 18 to the tap fields, and every bound is
-  // limited to 0 to C - 2.
+  // S and B. Other builds add C - 18 to every field, 16-lane builds take 2
+  // from the Q_MIN of S, and every bound is limited to 0 to C - 2.
   localparam int RESET_STEP_ACQ [NUM_FIELDS][3] = '{'{2, 12, 8}, '{5, 11, 8}, '{6, 11, 7},
                                                     '{0, 3, 0}};
-  localparam int RESET_STEP_TRK [NUM_FIELDS][3] = '{'{0, 0, 0}, '{2, 2, 2}, '{3, 3, 3},
+  localparam int RESET_STEP_TRK [NUM_FIELDS][3] = '{'{0, 2, 2}, '{2, 5, 5}, '{3, 6, 6},
                                                     '{0, 0, 0}};
 
   function automatic bit [31:0] reset_step_word(bit tracking, int field);
     int bound [3];
     for (int i = 0; i < 3; i++) begin
       bound[i] = tracking ? RESET_STEP_TRK[field][i] : RESET_STEP_ACQ[field][i];
-      if (field != FIELD_K) bound[i] += C - 18;
+      bound[i] += C - 18;
+      if (field == FIELD_S && i == 0 && L > 8) bound[i] -= 2;
       if (bound[i] < 0) bound[i] = 0;
       if (bound[i] > C - 2) bound[i] = C - 2;
     end
@@ -847,7 +848,7 @@
     add_image(image, ADDR_OVR_STICKY, 32'h0);
     add_image(image, ADDR_VERDICT, 32'h0);
     add_image(image, ADDR_METRIC, 32'h0);
-    add_image(image, ADDR_QUAL, 32'd4 | (32'd6 << 8) | (32'd4 << 16) | (32'd2 << 24));
+    add_image(image, ADDR_QUAL, 32'd4 | (32'd6 << 8) | (32'd4 << 16));
     add_image(image, ADDR_CLIP_LIMIT, 32'd16);
     add_image(image, ADDR_GUARD, 32'd4 | (32'd6 << 8) | (32'd64 << 16));
     add_image(image, ADDR_GEAR_ACQ, 32'd14 | (32'd2 << 8));
