@@ -103,7 +103,7 @@ TARGETS_DIR  ?= $(BUILD_DIR)/targets
 
 targets: $(PYLIB)/.installed
 	@mkdir -p $(TARGETS_DIR)
-	$(PYTHON_ENV) python3 dv/convmodel/rtl_targets.py --build-dir $(TARGETS_DIR) --jobs 3 \
+	$(PYTHON_ENV) python3 dv/convmodel/rtl_targets.py --build-dir $(TARGETS_DIR) --jobs 2 \
 	  --json $(TARGETS_DIR)/results.json \
 	  --sim-command '$(call sim_run,$(TB_LIST),$(MODEL_SRC),tb,{seed},$(call sim_define,CHG_BUILD={cfg}) +test=measure +seed_name={seed_name} +stim_file={stim_file} +out_file={out_file} +words={words})'
 

@@ -6,6 +6,7 @@
 import argparse
 import hashlib
 import json
+import multiprocessing
 import os
 import subprocess
 import sys
@@ -48,25 +49,28 @@ PROPOSED = {
     "acq": {"block_log2": 14, "up_run": 2, "leak": 0,
             "steps": [(2, 12, 8), (5, 11, 8), (6, 11, 7), (0, 3, 0)], "good": 1, "revert": 8},
     "trk": {"block_log2": 16, "up_run": 3, "leak": 0,
-            "steps": [(0, 0, 0), (2, 2, 2), (3, 3, 3), (0, 0, 0)], "good": 1, "revert": 8},
+            "steps": [(0, 2, 2), (2, 5, 5), (3, 6, 6), (0, 0, 0)], "good": 1, "revert": 8},
     "acq_updates": 64, "revert_count": 4, "bfreeze_shift": 6,
-    "low_power": 4, "degen_shift": 6, "coh_shift": 4, "mean_shift": 2,
+    "low_power": 4, "degen_shift": 6, "coh_shift": 4, "mean_shift": 0,
 }
 
 
 def gear_writes(gears, lanes, coef_w):
     """Register writes of a gear set. Step exponents are given for COEF_W 18
-    and move with COEF_W, because the mismatch in field LSB scales with it."""
+    and eight lanes and move with COEF_W, because the mismatch in field LSB
+    scales with it. The skew floor drops by 2 at 16 lanes."""
     writes = []
     unit = lanes << (coef_w - 1)
     shift = coef_w - 18
+    drop = 2 if lanes > 8 else 0
     scale = lambda q: min(max(q + shift, 0), coef_w - 2)
     for base, name in ((GEAR_ACQ, "acq"), (GEAR_TRK, "trk")):
         gear = gears[name]
         writes.append((base, gear["block_log2"] | (gear["up_run"] << 8) | (gear["leak"] << 16)))
         for field, (q_min, q_max, q_init) in enumerate(gear["steps"]):
+            floor = q_min - drop if field == 2 else q_min
             writes.append((base + 4 + 4 * field,
-                           scale(q_min) | (scale(q_max) << 8) | (scale(q_init) << 16)))
+                           scale(floor) | (scale(q_max) << 8) | (scale(q_init) << 16)))
         writes.append((base + 0x14, int(gear["good"] * unit) & 0xFFFFFFFF))
         writes.append((base + 0x18, int(gear["revert"] * unit) & 0xFFFFFFFF))
     writes.append((GUARD, gears["revert_count"] | (gears["bfreeze_shift"] << 8)
@@ -87,16 +91,27 @@ def level_for(c_factor, width):
 
 def gate_cases():
     cases = []
-    tone = "tone:%.10f@-1" % (3297 / 65536)
-    for build in ("b2w14c20", "default", "b16w14c20"):
-        lanes = BUILDS[build][0]
+    tone_freq = "tone:%.10f" % (3297 / 65536)
+    for build, (lanes, width, coef_w) in BUILDS.items():
+        name = f"{lanes}" if build in ("default", "b2w14c20", "b16w14c20") else build
         for tag, signal in (("band", "noise:0.02:0.08@-16"), ("low", "noise:0:0.05@-16"),
-                            ("tone", tone)):
-            cases.append({"name": f"{tag}-{lanes}", "build": build, "signal": signal})
+                            ("tone", tone_freq + "@-1")):
+            cases.append({"name": f"{tag}-{name}", "build": build, "signal": signal})
+
+    # input level sweep of the default build
+    for level in (-30, -24, -20):
+        cases.append({"name": f"level{level}", "build": "default",
+                      "signal": f"noise:0.02:0.08@{level}"})
     for c_factor in (1.05, 1.3, 1.55, 1.8, 1.95):
         level = level_for(c_factor, 12)
         cases.append({"name": f"level-c{c_factor:.2f}", "build": "default",
                       "signal": f"noise:0.02:0.08@{level:.3f}"})
+    cases.append({"name": "level-over", "build": "default", "signal": "noise:0.02:0.08@-11",
+                  "expect": "report"})
+    for level in (-30, -20, -10):
+        cases.append({"name": f"tone{level}", "build": "default",
+                      "signal": tone_freq + f"@{level}"})
+
     cases.append({"name": "plan-a-coherent", "build": "default", "mismatch_scale": 0.0,
                   "signal": "noise:0:0.5@-16,tone:0.0625@-26", "expect": "frozen"})
     cases.append({"name": "plan-b-flat", "build": "default", "signal": "noise:0:0.373@-16",
@@ -107,9 +122,12 @@ def gate_cases():
                           "mismatch_scale": 0.0, "signal": band, "preset_b": (3, preset),
                           "expect": "b_moves"})
     for tag, signal in (("band", "noise:0.02:0.08@-16"), ("low", "noise:0:0.05@-16"),
-                        ("tone", tone)):
+                        ("tone", tone_freq + "@-1")):
         cases.append({"name": f"long-{tag}-8", "build": "default", "signal": signal,
                       "words": 1 << 23})
+    for level in (-30, level_for(1.95, 12)):
+        cases.append({"name": f"long-level{level:.1f}", "build": "default",
+                      "signal": f"noise:0.02:0.08@{level:.3f}", "words": 1 << 23})
     return cases
 
 
@@ -181,8 +199,9 @@ def prepare(case, spec, lane_file):
         with open(fit_file) as handle:
             saved = json.load(handle)
         if saved.get("signature") == signature and "equations" in saved:
-            samples, _, _ = cm.read_lanes(lane_file)
-            return samples, [(np.array(g), np.array(c)) for g, c in saved["equations"]]
+            samples, over, _ = cm.read_lanes(lane_file)
+            return samples, int(over.any(axis=1).sum()), \
+                [(np.array(g), np.array(c)) for g, c in saved["equations"]]
     ideal = case.lane_samples()
     samples, over = cm.quantize(ideal, case.build.width)
     cm.write_lanes(lane_file, samples, over, case.build.width)
@@ -190,7 +209,7 @@ def prepare(case, spec, lane_file):
     with open(fit_file, "w") as handle:
         json.dump({"signature": signature,
                    "equations": [(g.tolist(), c.tolist()) for g, c in equations]}, handle)
-    return samples, equations
+    return samples, int(over.any(axis=1).sum()), equations
 
 
 def run_case(spec, args, driver, gears):
@@ -204,7 +223,7 @@ def run_case(spec, args, driver, gears):
     started = time.time()
 
     # converter model and optimum, cached per case
-    samples, equations = prepare(case, spec, lane_file)
+    samples, overrange, equations = prepare(case, spec, lane_file)
 
     # engine
     writes = gear_writes(gears, lanes, coef_w) if gears else []
@@ -303,6 +322,7 @@ def run_case(spec, args, driver, gears):
     result = {
         "name": tag, "build": spec["build"], "lanes": lanes, "signal": spec["signal"],
         "blocks": len(blocks), "qualified": len(qualified), "b_frozen": len(frozen_b),
+        "overrange": overrange,
         "b_held": hold_b, "c": float(np.mean([b["c"] for b in blocks[1:]])),
         "dnorm": float(np.median([b["dnorm"] for b in blocks[1:]])),
         "reverts": sum(1 for b in blocks if b["verdict"] & VERDICT_REVERT),
@@ -380,6 +400,27 @@ def print_row(r):
           f"bf {r['b_frozen']} c {r['c']:.2f} D {r['dnorm']:+.4f}", flush=True)
 
 
+def run_job(job):
+    return run_case(*job)
+
+
+def report(result):
+    print_row(result)
+    result["failed"] = verdicts(result)
+    if result["expect"] == "report" and not result["failed"]:
+        print("    reported, no target")
+    else:
+        print("    " + ("pass" if not result["failed"] else "FAIL: " + "; ".join(result["failed"])))
+    if "b_track" in result:
+        print("    B offset of the preset lane:", result["b_track"],
+              "fraction toward zero %.3f, z %.2f" % result["b_toward"])
+    out = result["out_spur"]
+    print(f"    excess {out['after'] - out['optimum']:+.2f} dB, overrange words "
+          f"{result['overrange']}, B rule {result['b_rule'][0] - result['b_rule'][1]}/"
+          f"{result['b_rule'][0]}, exact words {result['exact_words']}/64, "
+          f"metrics {result['metrics']}", flush=True)
+
+
 def main():
     parser = argparse.ArgumentParser(description="closed-loop gate of the C model")
     parser.add_argument("--build-dir", required=True)
@@ -388,6 +429,7 @@ def main():
     parser.add_argument("--gears", choices=("reset", "proposed"), default="proposed")
     parser.add_argument("--gear-json", help="gear set overriding the proposed one")
     parser.add_argument("--json", help="write every result here")
+    parser.add_argument("--jobs", type=int, default=2, help="cases run at once")
     parser.add_argument("--model", default=os.path.join(ROOT, "dv", "model", "chg_model.c"),
                         help="model source to link")
     args = parser.parse_args()
@@ -403,22 +445,17 @@ def main():
     results = []
     passed = failed = 0
     prefixes = [p for p in args.only.split(",") if p]
-    for spec in gate_cases():
-        if prefixes and not any(spec["name"].startswith(p) for p in prefixes):
-            continue
-        result = run_case(spec, args, driver, gears)
-        result["expect"] = spec.get("expect")
-        print_row(result)
-        result["failed"] = verdicts(result)
-        print("    " + ("pass" if not result["failed"] else "FAIL: " + "; ".join(result["failed"])))
-        passed += not result["failed"]
-        failed += bool(result["failed"])
-        if "b_track" in result:
-            print("    B offset of the preset lane:", result["b_track"],
-                  "fraction toward zero %.3f, z %.2f" % result["b_toward"])
-        print(f"    B rule {result['b_rule'][0] - result['b_rule'][1]}/{result['b_rule'][0]}, "
-              f"exact words {result['exact_words']}/64, metrics {result['metrics']}")
-        results.append(result)
+    specs = [spec for spec in gate_cases()
+             if not prefixes or any(spec["name"].startswith(p) for p in prefixes)]
+    jobs = [(spec, args, driver, gears) for spec in specs]
+    with multiprocessing.Pool(max(1, args.jobs)) as pool:
+        runs = pool.imap(run_job, jobs)
+        for spec, result in zip(specs, runs):
+            result["expect"] = spec.get("expect")
+            report(result)
+            passed += not result["failed"]
+            failed += bool(result["failed"])
+            results.append(result)
     if args.json:
         with open(args.json, "w") as handle:
             json.dump(results, handle, indent=1, default=float)

@@ -235,7 +235,7 @@ static void print_errors(void *model, int lanes, int width, int coef_w)
   }
   chg_ref_error(lanes, width, coef_w, (int)chg_model_snap(model, 11, 0), 1, 0, 0,
                 mean, power, pair, lag, alt, chg_model_snap(model, 5, 0),
-                chg_model_snap(model, 6, 0), k_active, 4, 6, 4, 2, 6, 16,
+                chg_model_snap(model, 6, 0), k_active, 4, 6, 4, 0, 6, 16,
                 e_k, e_g, e_s, e_b, &metric);
   printf(" EK");
   for (lane = 0; lane < lanes; lane++)

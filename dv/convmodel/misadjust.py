@@ -45,9 +45,11 @@ def run(driver, spec, lane_file, clocks, writes, enable):
 
 
 def tracking_only(gears):
-    """Both gears set to the tracking gear, so a committed bank is held."""
+    """Both gears set to the tracking gear with every step pinned at its
+    floor, so a committed bank is held and the stationary spread is measured."""
     same = copy.deepcopy(gears)
-    same["acq"] = copy.deepcopy(gears["trk"])
+    same["trk"]["steps"] = [(q_min, q_min, q_min) for q_min, _, _ in gears["trk"]["steps"]]
+    same["acq"] = copy.deepcopy(same["trk"])
     return same
 
 

@@ -33,8 +33,14 @@ RUN_LIMIT_S       = 300
 # case label, gate case name, description
 CASES = (("a", "band-8", "noise 0.02-0.08"),
          ("b", "low-8", "noise 0-0.05"),
-         ("c", "tone-8", "tone 3297/65536"))
-REDUCTION_CASE = "a"
+         ("c", "tone-8", "tone 3297/65536"),
+         ("d", "level-30", "noise at -30 dBFS"),
+         ("e", "level-c1.95", "noise at -12.2 dBFS"),
+         ("f", "tone-10", "tone at -10 dBFS"),
+         ("g", "band-16", "b16w14c20 noise"),
+         ("h", "tone-16", "b16w14c20 tone"),
+         ("i", "band-b2w8c14", "b2w8c14 noise"),
+         ("j", "tone-b2w8c14", "b2w8c14 tone"))
 
 
 def gate_spec(name):
@@ -105,7 +111,7 @@ def run_case(label, name, title, args):
               "build": spec["build"], "words": args.words, "lane_file_words": FILE_WORDS}
 
     # lane file and least-squares fit, shared with the gate
-    samples, equations = gate.prepare(case, spec, lane_file)
+    samples, _, equations = gate.prepare(case, spec, lane_file)
 
     # RTL against the C model, every output word recorded
     if os.path.exists(out_file):
@@ -162,12 +168,13 @@ def figures(result, target):
     label = result["case"]
 
     def add(what, value, text, passed, bound):
-        rows.append({"case": label, "figure": what, "value": value, "text": text,
+        rows.append({"case": label, "build": result["build"], "figure": what, "value": value,
+                     "text": text,
                      "target": bound, "status": "PASS" if passed else "MISS",
                      "measured_by": f"make {target}"})
 
     def missing(what, bound):
-        rows.append({"case": label, "figure": what, "value": None,
+        rows.append({"case": label, "build": result["build"], "figure": what, "value": None,
                      "text": "not measured", "target": bound, "status": "FAIL",
                      "measured_by": f"make {target}"})
 
@@ -176,14 +183,14 @@ def figures(result, target):
     settle_bound = f"<= {SETTLE_WORDS / 2 ** 20:.0f}M"
     if "problem" in result:
         missing("after - optimum", margin_bound)
-        if label == REDUCTION_CASE:
+        if "0.02:0.08" in result["signal"]:
             missing("before - after", reduction_bound)
         missing("settling", settle_bound)
         return rows
 
     excess = result["after"] - result["optimum"]
     add("after - optimum", excess, f"{excess:+.2f} dB", excess <= OPTIMUM_MARGIN_DB, margin_bound)
-    if label == REDUCTION_CASE:
+    if "0.02:0.08" in result["signal"]:
         reduction = result["before"] - result["after"]
         add("before - after", reduction, f"{reduction:.2f} dB", reduction >= REDUCTION_DB,
             reduction_bound)
@@ -207,10 +214,11 @@ def print_report(results, rows):
         print(f"{name:<22} {r['before']:11.2f} {r['after']:8.2f} {r['optimum']:8.2f} "
               f"{r['steady']:8.2f} {r['sim']['seconds']:6.0f} {r['sim']['words_per_s']:8d}")
     print()
-    print(f"{'case':<5} {'figure':<16} {'value':>12} {'target':>10} {'status':>7}  measured by")
+    print(f"{'case':<5} {'build':<10} {'figure':<16} {'value':>12} {'target':>10} "
+          f"{'status':>7}  measured by")
     for row in rows:
-        print(f"{row['case']:<5} {row['figure']:<16} {row['text']:>12} {row['target']:>10} "
-              f"{row['status']:>7}  {row['measured_by']}")
+        print(f"{row['case']:<5} {row['build']:<10} {row['figure']:<16} {row['text']:>12} "
+              f"{row['target']:>10} {row['status']:>7}  {row['measured_by']}")
 
 
 def main():
