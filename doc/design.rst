@@ -520,7 +520,8 @@ section 6.2 bring q down, and the spectral-null warning of the same thesis
 the reason for the B freeze on a small D. The predicted and measured figures
 below were taken on the C model (``make misadjust``) with
 noise over 0.02 to 0.08 of the full rate, 127 tracking blocks of 2^16 words,
-started from the least-squares bank.
+started from the least-squares bank with every step held at the floor q of
+the tracking gear.
 
 =====  ============  =====  ===========  ===========  ===========
 Field  sigma_c, LSB  q      tau, blocks  V predicted  V measured
@@ -536,55 +537,178 @@ are more than 20 dB below the spur left by the least-squares bank at the
 output (-57.5 dBc, set by the 12-bit quantization), so the misadjustment
 costs less than 0.1 dB there.
 
+The same analysis sets the reset gears of every build. The block length does
+not change the trade-off between V and tau. The error noise per block falls
+as 2^(-n/2), so for a given V the step grows as 2^(n/2) and the time
+constant in words stays the same: V times tau times 2^n is 0.78 sigma_1^2,
+where sigma_1 is the error noise of a single word. Both gears therefore keep
+their block lengths (2^14 and 2^16 words) in every build.
+
+The mismatch and the error noise of every field, counted in field LSB, scale
+with 2^C, because one LSB of K is 2^-(C+3) of full scale and one LSB of a tap
+is 2^-(C+1). Every step bound is therefore that of the default build plus
+C - 18. K used to keep the default bounds in every build, so its steps were
+four times too small for the offsets of the 14-bit builds and 16 times too
+large at 8 bits.
+
+The step rule of section 6.2 holds q up only while the error keeps its sign,
+so q reaches the floor of its gear once the error left is comparable with
+sigma_c. The tracking gear used to hold q at the floor of the table above,
+where tau is several hundred blocks, so the error that acquisition left was
+not removed within 2^21 words (G stayed 370 to 470 LSB from the optimum in
+the default build, -62 dBc). The tracking gear now starts at the acquisition
+floor (QINIT = QMAX = acquisition QMIN) and the step rule brings q down to
+the floor.
+
+e_s sees the skew of lane m through pr[m] - pr[m-1], which is the second
+difference of S across the lanes. A skew pattern of spatial frequency
+k/LANES reaches e_s with the weight 2 - 2cos(2*pi*k/LANES): 4 for the
+alternating pattern, 0.59 for the smoothest one at eight lanes and 0.15 at
+16. The one-step limit cycle of the alternating pattern then hides a smooth
+error of about 26 steps at 16 lanes, so the 16-lane builds take 2 from QMIN
+of S (the weight ratio of 3.85 to eight lanes, rounded to a power of two).
+The resulting reset values are listed in the interface specification,
+section 5.9.
+
 9.2 Algorithm gate
 ------------------
 
 The C model, which the RTL matches bit for bit, was run in closed loop on the
-converter model (``make gate``): mismatch drawn
-within gain +-1%, offset +-0.5% of full scale, skew +-0.3% of the sample
-period and bandwidth +-3%, 2^21 words, reset gears, noise at -16 dBFS rms.
-The spur is measured on the corrected 12-bit output over its last 2^16
-words, against the same datapath run with the least-squares bank. The
+converter model (``make gate``): mismatch drawn within gain +-1%, offset
++-0.5% of full scale, skew +-0.3% of the sample period and bandwidth +-3%,
+2^21 words from reset with the reset gears. The spur is measured on the
+corrected output over its last 2^16 words, against the same datapath run
+with the least-squares bank, and the excess is their difference in dB. The
 coefficient errors are rms over the lanes, in LSB, after removing each
-field's lane mean, which the engine does not observe.
+field's lane mean, which the engine does not observe. Settled is the word
+after which the spur stays within 1 dB of its steady level. Every build was
+run on noise over 0.02 to 0.08 and over 0 to 0.05 of the full rate at
+-16 dBFS rms and on a tone at 3297/65536 of the full rate at -1 dBFS, with
+the results below.
 
-=================  =====  =====  =====  =====  ======  =========================  ========
-Case               K      G      S      B      Lanes   Spur before/after/optimum  Settled
-=================  =====  =====  =====  =====  ======  =========================  ========
-noise 0.02-0.08    35     469    635    711    8       -25.2 / -56.4 / -57.5      1.02M
-noise 0-0.05       77     105    463    479    8       -25.2 / -56.5 / -56.4      0.35M
-tone 0.0503        23     5      15     0      8       -38.8 / -102.0 / -89.8     1.34M
-noise 0.02-0.08    3      1      17     1737   2       -27.8 / -75.6 / -76.1      1.15M
-tone               20     16     13     0      2       -42.3 / -103.5 / -103.9    1.40M
-noise 0.02-0.08    2458   1793   1250   3947   16      -28.9 / -55.2 / -67.6      0.85M
-tone               14     12     396    0      16      -40.5 / -78.5 / -109.3     0.46M
-=================  =====  =====  =====  =====  ======  =========================  ========
+=========  ===============  ====  ====  ====  ====  =========================  ======  =======
+Build      Case             K     G     S     B     Spur before/after/optimum  Excess  Settled
+=========  ===============  ====  ====  ====  ====  =========================  ======  =======
+default    noise 0.02-0.08  32    374   473   711   -25.2 / -56.8 / -57.5      +0.65   0.77M
+           noise 0-0.05     78    113   478   481   -25.2 / -56.4 / -56.4      +0.04   0.30M
+           tone             23    6     15    0     -38.8 / -100.9 / -89.8     -11.15  1.27M
+b2w8c14    noise 0.02-0.08  85    74    33    28    -27.7 / -30.0 / -30.5      +0.55   0.16M
+           noise 0-0.05     85    75    32    28    -27.7 / -31.1 / -30.5      -0.52   0.16M
+           tone             84    74    32    0     -42.4 / -52.5 / -49.9      -2.56   0.19M
+b4w14c20   noise 0.02-0.08  58    17    40    1425  -26.7 / -71.3 / -71.4      +0.14   0.85M
+           noise 0-0.05     51    23    29    2910  -26.8 / -72.2 / -72.3      +0.12   0.61M
+           tone             47    13    17    0     -40.1 / -106.9 / -110.2    +3.29   1.34M
+b16w14c20  noise 0.02-0.08  1825  1485  1433  3947  -28.9 / -56.7 / -67.6      +10.87  0.85M
+           noise 0-0.05     53    1461  1299  4051  -28.0 / -63.5 / -67.5      +4.02   0.96M
+           tone             17    12    64    0     -40.5 / -94.6 / -109.3     +14.65  1.27M
+b16w8c14   noise 0.02-0.08  151   189   370   62    -27.8 / -30.3 / -31.5      +1.25   0.14M
+           noise 0-0.05     212   190   404   63    -27.1 / -30.5 / -31.3      +0.75   0.16M
+           tone             117   47    72    0     -40.4 / -63.0 / -57.0      -6.06   0.17M
+b2w14c20   noise 0.02-0.08  3     16    17    1737  -27.8 / -75.6 / -76.1      +0.55   0.90M
+           noise 0-0.05     2     12    10    1743  -27.8 / -76.8 / -76.9      +0.09   1.09M
+           tone             13    16    13    0     -42.3 / -114.8 / -103.9    -10.88  1.40M
+=========  ===============  ====  ====  ====  ====  =========================  ======  =======
 
-B is frozen on tones and at two lanes on noise (D below its threshold), as
-section 5.3 intends. The leading-one factor c = P/2^L(P) was swept from 1.04
-to 1.93 on the default build: the loop converges at every level, and the
-residual spur is 1.3 to 2.2 dB above the optimum, rising with the input level
-(section 10 lists the miss). The 16-lane builds use the default gears
-shifted by C - 18 and miss the optimum by 12 to 31 dB. The targets apply to
-the default build only.
+B is frozen on tones, at two lanes on noise and at 16 lanes on noise from 0
+to 0.05 (D below its threshold), as section 5.3 intends. The default build
+meets the targets in every case. The other builds are held to the same
+figures as goals, and their misses are listed in section 10. On the 8-bit
+builds the least-squares bank itself reaches only -30.5 to -31.5 dBc on
+noise, because the quantization noise of the 8-bit output fills the image
+bands, so no bank can lower the spur by 20 dB there.
+
+The input level of the default build was swept on noise over 0.02 to 0.08
+from -30 dBFS rms to -12.2 dBFS rms, the highest level at which no sample of
+the record reaches full scale (overrange starts at -12.1 dBFS), and on the
+tone from -30 to -1 dBFS. The points from -14.8 to -12.2 dBFS step the
+leading-one factor c = P/2^L(P) from 1.04 to 1.93. The point at -11 dBFS has
+overrange and is reported without a target. The last two rows are runs of
+2^23 words, which show the steady state.
+
+=================  =====  ====  =========  =========================  ======  =======
+Input              dBFS   c     Overrange  Spur before/after/optimum  Excess  Settled
+=================  =====  ====  =========  =========================  ======  =======
+noise              -30.0  1.15  0          -11.2 / -43.0 / -42.5      -0.48   0.36M
+noise              -24.0  1.24  0          -17.2 / -48.8 / -49.1      +0.32   0.35M
+noise              -20.0  1.27  0          -21.2 / -53.2 / -53.4      +0.17   0.30M
+noise              -16.0  1.59  0          -25.2 / -56.8 / -57.5      +0.65   0.77M
+noise              -14.8  1.04  0          -26.3 / -57.8 / -58.6      +0.83   0.77M
+noise              -13.9  1.29  0          -27.2 / -58.6 / -59.6      +0.96   1.01M
+noise              -13.1  1.53  0          -28.0 / -59.2 / -60.3      +1.17   0.90M
+noise              -12.5  1.78  0          -28.6 / -59.6 / -61.0      +1.43   1.02M
+noise              -12.2  1.93  0          -29.0 / -59.9 / -61.3      +1.46   1.02M
+noise              -11.0  1.26  10         -30.1 / -60.8 / -62.5      +1.73   1.02M
+tone               -30.0  1.02  0          -11.2 / -52.8 / -48.0      -4.78   0.66M
+tone               -20.0  1.26  0          -21.2 / -86.9 / -62.4      -24.49  0.35M
+tone               -10.0  1.58  0          -31.0 / -98.3 / -80.4      -17.96  0.50M
+tone               -1.0   1.57  0          -38.8 / -100.9 / -89.8     -11.15  1.27M
+noise, 2^23 words  -30.0  1.10  0          -11.2 / -41.5 / -42.5      +0.98   0.33M
+noise, 2^23 words  -12.2  1.92  0          -28.9 / -60.8 / -61.3      +0.52   2.84M
+=================  =====  ====  =========  =========================  ======  =======
+
+The coefficient spur of the engine does not depend on the input level,
+because the normalized errors are relative to P and only their signs are
+used, while the optimum at the output is set by the 12-bit quantization and
+falls by 1 dB per dB of level. With the former tracking gear the engine left
+-63 dBc of coefficient spur at every level, mostly in G, which lay 1.3 dB
+above the optimum at -14.8 dBFS and 2.2 dB above at -12.5 dBFS. Bias from
+the unconverged B was ruled out by starting B at its least-squares value,
+which still left G 400 LSB off (470 LSB without). Rounding of the normalized errors, coefficient resolution
+and saturation were ruled out because the coefficient spur was the same at
+every level and no sample reaches full scale below -12.1 dBFS. The tracking
+gear of section 9.1 brings the coefficient spur to -65 dBc at 2^21 words and
+-70 dBc at 2^23 words. At the top of the range the excess after 2^21 words
+stays close to the target, because the lane-power comparison behind G has an
+error noise of about 1300 LSB per block of 2^16 words, which averages down to
+no less than about 230 LSB rms (-68 dBc) over 2^21 words.
+
+At -30 dBFS every block used to be frozen as coherent. The raw lane means of
+the coherent test (section 5.4) carry the converter's own offsets, up to 1%
+of full scale apart, which tripped the test below about -24 dBFS with
+MEAN_SHIFT at 2. MEAN_SHIFT now resets to 0, so the test stays clear at
+-30 dBFS rms for any offset within the customer's range (at n = 14, 2*L(r)
+is at most 38 and n + L(P_raw) at least 39). A DC alias of a tone is then
+caught once the spread of the lane means reaches about the noise rms.
 
 9.3 Targets on the RTL
 ----------------------
 
-The same three default-build cases were replayed through the RTL from reset
-(``make targets``), 3 x 2^20 words each, with the C model checking every
-word. The figures are given below with the customer's targets.
+Ten cases were replayed through the RTL from reset (``make targets``),
+3 x 2^20 words each, with the C model checking every word. The spur after
+adaptation is measured on the last 2^16 words, and settling on consecutive
+windows of 2^16 words against the median of those past 2^21 words. The
+figures are given below with the customer's targets, which apply to the
+default build. The two other builds are held to them as goals.
 
-=================  ========================  ==========================  =======
-Case               Residual vs optimum       Other figure                Targets
-=================  ========================  ==========================  =======
-noise 0.02-0.08    1.05 dB above             31.2 dB reduction,          met
-                                             settled in 0.44M samples
-noise 0-0.05       0.07 dB below             settled in 0.38M samples    met
-tone               12.3 dB below             settled in 1.44M samples    met
-=================  ========================  ==========================  =======
+=========  ====================  ==========================  ============================  ===========
+Build      Case                  Spur before/after/optimum   Figures                       Targets
+=========  ====================  ==========================  ============================  ===========
+default    noise 0.02-0.08       -25.1 / -56.8 / -57.4       +0.66 dB, 31.6 dB reduction,  met
+                                                             settled in 0.56M
+default    noise 0-0.05          -25.2 / -56.5 / -56.4       -0.07 dB, settled in 0.38M    met
+default    tone at -1 dBFS       -38.8 / -101.1 / -89.8      -11.29 dB, settled in 1.69M   met
+default    noise at -30 dBFS     -11.2 / -42.3 / -42.5       +0.23 dB, 31.1 dB reduction,  settling
+                                                             settled in 2.56M              missed
+default    noise at -12.2 dBFS   -28.9 / -59.6 / -61.3       +1.69 dB, 30.7 dB reduction,  residual
+                                                             settled in 1.13M              missed
+default    tone at -10 dBFS      -31.0 / -98.9 / -80.4       -18.52 dB, settled in 1.69M   met
+b16w14c20  noise 0.02-0.08       -28.9 / -57.1 / -67.6       +10.44 dB, 28.2 dB            residual
+                                                             reduction, settled in 0.94M   missed
+b16w14c20  tone at -1 dBFS       -40.5 / -100.2 / -109.3     +9.07 dB, settled in 2.44M    both missed
+b2w8c14    noise 0.02-0.08       -27.6 / -31.0 / -30.5       -0.51 dB, 3.4 dB reduction,   reduction
+                                                             settled in 0.19M              missed
+b2w8c14    tone at -1 dBFS       -42.4 / -53.0 / -49.9       -3.07 dB, settled in 2.31M    settling
+                                                             missed
+=========  ====================  ==========================  ============================  ===========
 
-The RTL reproduces the C-model figures of section 9.2 to within 0.1 dB.
+The first figure is the residual spur against the optimum (target 1.5 dB).
+The RTL and the C model agree word for word. The spur after 3 x 2^20 words
+differs from the C-model figure after 2^21 words by up to 0.3 dB at the
+default build (the residual at -12.2 dBFS is +1.46 dB after 2^21 words on the
+C model and +0.5 dB after 2^23 words). The settling miss at -30 dBFS comes
+from the spread of the measurement: the spur of single windows scatters by
++-0.7 dB about the quantization floor there, and one window after 2^21 words
+lies 1 dB above the median. Section 10 lists the misses.
 
 10. Known limitations
 =====================
@@ -596,10 +720,39 @@ listed in the README.
   rate at eight lanes D/((LANES-1)P^2) is 0.0049, B stays at its reset value
   and the residual spur is about 3 dB above the 3-tap optimum. A statistic
   at another lag would be needed to observe B there.
-* On noise above about -14 dBFS rms the residual spur of the default build
-  is 1.7 to 2.2 dB above the optimum, beyond the 1.5 dB target.
+* At the top of the input range (-12.2 dBFS rms noise) the residual spur of
+  the default build is +1.46 dB against the optimum on the C model after 2^21
+  words and +1.69 dB on the RTL after 3 x 2^20 words (``make targets``, case
+  e), against the 1.5 dB target. It reaches +0.5 dB after 2^23 words. The
+  blind lane-power comparison that drives G cannot average its noise below
+  about -68 dBc of coefficient spur within 2^21 words, which is within 4 dB
+  of the 12-bit optimum at that level.
+* At -30 dBFS rms the RTL run settles after 2.56M samples per lane
+  (``make targets``, case d), against 2^21, because single windows of the
+  spur scatter by +-0.7 dB about the quantization floor. The residual is
+  +0.23 dB.
 * B moves slowly on noise (its time constant is several thousand blocks in
   tracking), so convergence of B to its least-squares value has not been
   shown within 2^21 words.
-* The default gears are tuned for the default build only. The 16-lane builds
-  converge but stay well above the optimum.
+* The 16-lane 14-bit build misses the 1.5 dB goal: +10.9 dB on noise over
+  0.02 to 0.08, +4.0 dB on noise over 0 to 0.05 and +14.6 dB on the tone
+  (``make gate``, cases band-16, low-16 and tone-16; +10.4 and +9.1 dB on
+  the RTL). Its coefficients reach about the same relative accuracy as the
+  default build's, but the 14-bit optimum lies 10 dB lower. On 0.02 to 0.08
+  the band holds fs/16, so each lane's block mean carries the input near
+  fs/16 (several output LSB per block of 2^14 words), and the sign updates
+  spread that noise into K of every lane (1825 LSB rms left). On
+  0 to 0.05 B is frozen and 4051 LSB from its optimum. On the tone the
+  smoothest skew pattern stays 64 LSB off, because it reaches e_s with a
+  weight of 0.15 only (section 9.1).
+* The 4-lane 14-bit build misses the goal on the tone by 3.3 dB
+  (``make gate``, tone-b4w14c20): K, G and S each leave about -104 dBc
+  against a 14-bit optimum of -110 dBc.
+* On the 8-bit builds the spur on noise over 0.02 to 0.08 falls by 2.3 to
+  3.4 dB only, against the 20 dB goal (``make gate``, band-b2w8c14 and
+  band-b16w8c14, and ``make targets``, case i), because the 8-bit
+  quantization noise in the image bands sets the optimum at -30.5 to
+  -31.5 dBc. The residual is within 1.3 dB of the optimum. The b2w8c14 tone
+  settles after 2.31M samples on the RTL (``make targets``, case j), because
+  single windows swing by up to 5 dB (-48.9 to -54.3 dBc) with the 8-bit
+  quantization spurs of the tone close to the optimum.
