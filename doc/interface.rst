@@ -294,9 +294,9 @@ Offset  Bits     Field         ACQ reset  TRK reset  Use
 0x04    4:0      Q_MIN         2          0          step bounds of K
 0x04    12:8     Q_MAX         12         2
 0x04    20:16    Q_INIT        8          2
-0x08    4:0      Q_MIN         5          2          step bounds of G
-0x08    12:8     Q_MAX         11         5
-0x08    20:16    Q_INIT        8          5
+0x08    4:0      Q_MIN         6          2          step bounds of G
+0x08    12:8     Q_MAX         11         6
+0x08    20:16    Q_INIT        8          6
 0x0C    4:0      Q_MIN         6          3          step bounds of S
 0x0C    12:8     Q_MAX         11         6
 0x0C    20:16    Q_INIT        7          6
@@ -316,12 +316,12 @@ below. The reasons are given in section 9.1 of the design specification.
 ===========  =======  =======  =======  =====  =====  =====  =====  =====
 Build        ACQ K    ACQ G    ACQ S    ACQ B  TRK K  TRK G  TRK S  TRK B
 ===========  =======  =======  =======  =====  =====  =====  =====  =====
-default      2/12/8   5/11/8   6/11/7   0/3/0  0/2/2  2/5/5  3/6/6  0/0/0
-b2w8c14      0/8/4    1/7/4    2/7/3    0/0/0  0/0/0  0/1/1  0/2/2  0/0/0
-b4w14c20     4/14/10  7/13/10  8/13/9   2/5/2  2/4/4  4/7/7  5/8/8  2/2/2
-b16w14c20    4/14/10  7/13/10  6/13/9   2/5/2  2/4/4  4/7/7  3/8/8  2/2/2
-b16w8c14     0/8/4    1/7/4    0/7/3    0/0/0  0/0/0  0/1/1  0/2/2  0/0/0
-b2w14c20     4/14/10  7/13/10  8/13/9   2/5/2  2/4/4  4/7/7  5/8/8  2/2/2
+default      2/12/8   6/11/8   6/11/7   0/3/0  0/2/2  2/6/6  3/6/6  0/0/0
+b2w8c14      0/8/4    2/7/4    2/7/3    0/0/0  0/0/0  0/2/2  0/2/2  0/0/0
+b4w14c20     4/14/10  8/13/10  8/13/9   2/5/2  2/4/4  4/8/8  5/8/8  2/2/2
+b16w14c20    4/14/10  8/13/10  6/13/9   2/5/2  2/4/4  4/8/8  3/8/8  2/2/2
+b16w8c14     0/8/4    2/7/4    0/7/3    0/0/0  0/0/0  0/2/2  0/2/2  0/0/0
+b2w14c20     4/14/10  8/13/10  8/13/9   2/5/2  2/4/4  4/8/8  5/8/8  2/2/2
 ===========  =======  =======  =======  =====  =====  =====  =====  =====
 
 5.10 COUNTERS (0x080 to 0x0AC, RO)

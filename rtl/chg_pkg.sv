@@ -207,8 +207,8 @@ package chg_pkg;
 
   // Step bounds (q_min, q_max, q_init) of K, G, S and B at C = 18 and eight
   // lanes. Every field moves with the coefficient width of other builds.
-  localparam int STEP_ACQ_BASE[NUM_FIELDS][3] = '{'{2, 12, 8}, '{5, 11, 8}, '{6, 11, 7}, '{0, 3, 0}};
-  localparam int STEP_TRK_BASE[NUM_FIELDS][3] = '{'{0, 2, 2}, '{2, 5, 5}, '{3, 6, 6}, '{0, 0, 0}};
+  localparam int STEP_ACQ_BASE[NUM_FIELDS][3] = '{'{2, 12, 8}, '{6, 11, 8}, '{6, 11, 7}, '{0, 3, 0}};
+  localparam int STEP_TRK_BASE[NUM_FIELDS][3] = '{'{0, 2, 2}, '{2, 6, 6}, '{3, 6, 6}, '{0, 0, 0}};
   localparam int STEP_BASE_COEF_W             = 18;
 
   localparam int ACQ_BLOCK_LOG2_RESET = 14;

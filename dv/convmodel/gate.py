@@ -47,9 +47,9 @@ TAIL_WORDS = 1 << 16
 # S, B. Guard bounds are multiples of LANES << (COEF_W - 1).
 PROPOSED = {
     "acq": {"block_log2": 14, "up_run": 2, "leak": 0,
-            "steps": [(2, 12, 8), (5, 11, 8), (6, 11, 7), (0, 3, 0)], "good": 1, "revert": 8},
+            "steps": [(2, 12, 8), (6, 11, 8), (6, 11, 7), (0, 3, 0)], "good": 1, "revert": 8},
     "trk": {"block_log2": 16, "up_run": 3, "leak": 0,
-            "steps": [(0, 2, 2), (2, 5, 5), (3, 6, 6), (0, 0, 0)], "good": 1, "revert": 8},
+            "steps": [(0, 2, 2), (2, 6, 6), (3, 6, 6), (0, 0, 0)], "good": 1, "revert": 8},
     "acq_updates": 64, "revert_count": 4, "bfreeze_shift": 6,
     "low_power": 4, "degen_shift": 6, "coh_shift": 4, "mean_shift": 0,
 }

@@ -565,14 +565,14 @@ static int engine_owns(const struct chg_model *m)
 /* Q_MIN, Q_MAX and Q_INIT of K, G, S and B at C = 18 and eight lanes */
 static const int step_acq_base[FIELDS][3] = {
   { 2, 12, 8 },
-  { 5, 11, 8 },
+  { 6, 11, 8 },
   { 6, 11, 7 },
   { 0,  3, 0 }
 };
 
 static const int step_trk_base[FIELDS][3] = {
   { 0,  2, 2 },
-  { 2,  5, 5 },
+  { 2,  6, 6 },
   { 3,  6, 6 },
   { 0,  0, 0 }
 };

@@ -817,9 +817,9 @@
   // Reset step bounds of the default build, (q_min, q_max, q_init) of K, G,
   // S and B. Other builds add C - 18 to every field, 16-lane builds take 2
   // from the Q_MIN of S, and every bound is limited to 0 to C - 2.
-  localparam int RESET_STEP_ACQ [NUM_FIELDS][3] = '{'{2, 12, 8}, '{5, 11, 8}, '{6, 11, 7},
+  localparam int RESET_STEP_ACQ [NUM_FIELDS][3] = '{'{2, 12, 8}, '{6, 11, 8}, '{6, 11, 7},
                                                     '{0, 3, 0}};
-  localparam int RESET_STEP_TRK [NUM_FIELDS][3] = '{'{0, 2, 2}, '{2, 5, 5}, '{3, 6, 6},
+  localparam int RESET_STEP_TRK [NUM_FIELDS][3] = '{'{0, 2, 2}, '{2, 6, 6}, '{3, 6, 6},
                                                     '{0, 0, 0}};
 
   function automatic bit [31:0] reset_step_word(bit tracking, int field);
