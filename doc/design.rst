@@ -551,14 +551,20 @@ C - 18. K used to keep the default bounds in every build, so its steps were
 four times too small for the offsets of the 14-bit builds and 16 times too
 large at 8 bits.
 
+The floor of the acquisition gear is the smallest q whose tau fits in the
+ACQ_UPDATES blocks of acquisition. With the error noise doubled at
+n = 14, G needs QMIN = 6 (tau is 101 blocks at 5 and 51 at 6). K and S
+already meet the rule with their floors of 2 and 6. B, whose error noise is
+far larger, meets it at no step and keeps its floor of 0.
+
 The step rule of section 6.2 holds q up only while the error keeps its sign,
 so q reaches the floor of its gear once the error left is comparable with
 sigma_c. The tracking gear used to hold q at the floor of the table above,
 where tau is several hundred blocks, so the error that acquisition left was
-not removed within 2^21 words (G stayed 370 to 470 LSB from the optimum in
-the default build, -62 dBc). The tracking gear now starts at the acquisition
-floor (QINIT = QMAX = acquisition QMIN) and the step rule brings q down to
-the floor.
+not removed in time (G stayed about 460 LSB from the optimum in the default
+build after 2^21 and 2^23 words alike, -62 dBc). The tracking gear now
+starts at the acquisition floor (QINIT = QMAX = acquisition QMIN) and the
+step rule brings q down to the floor.
 
 e_s sees the skew of lane m through pr[m] - pr[m-1], which is the second
 difference of S across the lanes. A skew pattern of spatial frequency
@@ -589,29 +595,29 @@ the results below.
 =========  ===============  ====  ====  ====  ====  =========================  ======  =======
 Build      Case             K     G     S     B     Spur before/after/optimum  Excess  Settled
 =========  ===============  ====  ====  ====  ====  =========================  ======  =======
-default    noise 0.02-0.08  32    374   473   711   -25.2 / -56.8 / -57.5      +0.65   0.77M
-           noise 0-0.05     78    113   478   481   -25.2 / -56.4 / -56.4      +0.04   0.30M
-           tone             23    6     15    0     -38.8 / -100.9 / -89.8     -11.15  1.27M
-b2w8c14    noise 0.02-0.08  85    74    33    28    -27.7 / -30.0 / -30.5      +0.55   0.16M
+default    noise 0.02-0.08  32    332   509   711   -25.2 / -56.8 / -57.5      +0.64   1.01M
+           noise 0-0.05     74    14    496   469   -25.2 / -56.2 / -56.4      +0.21   0.30M
+           tone             20    5     7     0     -38.8 / -105.1 / -89.8     -15.29  1.34M
+b2w8c14    noise 0.02-0.08  85    73    33    26    -27.7 / -33.0 / -30.5      -2.48   0.16M
            noise 0-0.05     85    75    32    28    -27.7 / -31.1 / -30.5      -0.52   0.16M
            tone             84    74    32    0     -42.4 / -52.5 / -49.9      -2.56   0.19M
-b4w14c20   noise 0.02-0.08  58    17    40    1425  -26.7 / -71.3 / -71.4      +0.14   0.85M
-           noise 0-0.05     51    23    29    2910  -26.8 / -72.2 / -72.3      +0.12   0.61M
-           tone             47    13    17    0     -40.1 / -106.9 / -110.2    +3.29   1.34M
-b16w14c20  noise 0.02-0.08  1825  1485  1433  3947  -28.9 / -56.7 / -67.6      +10.87  0.85M
-           noise 0-0.05     53    1461  1299  4051  -28.0 / -63.5 / -67.5      +4.02   0.96M
-           tone             17    12    64    0     -40.5 / -94.6 / -109.3     +14.65  1.27M
-b16w8c14   noise 0.02-0.08  151   189   370   62    -27.8 / -30.3 / -31.5      +1.25   0.14M
-           noise 0-0.05     212   190   404   63    -27.1 / -30.5 / -31.3      +0.75   0.16M
-           tone             117   47    72    0     -40.4 / -63.0 / -57.0      -6.06   0.17M
-b2w14c20   noise 0.02-0.08  3     16    17    1737  -27.8 / -75.6 / -76.1      +0.55   0.90M
-           noise 0-0.05     2     12    10    1743  -27.8 / -76.8 / -76.9      +0.09   1.09M
-           tone             13    16    13    0     -42.3 / -114.8 / -103.9    -10.88  1.40M
+b4w14c20   noise 0.02-0.08  35    14    32    1433  -26.7 / -71.3 / -71.4      +0.14   0.85M
+           noise 0-0.05     52    25    29    2910  -26.8 / -72.2 / -72.3      +0.14   0.94M
+           tone             50    24    17    0     -40.1 / -109.1 / -110.2    +1.13   1.40M
+b16w14c20  noise 0.02-0.08  1825  1527  1430  3947  -28.9 / -56.7 / -67.6      +10.85  0.63M
+           noise 0-0.05     51    1864  1272  4051  -28.0 / -61.6 / -67.5      +5.94   1.21M
+           tone             20    11    65    0     -40.5 / -94.3 / -109.3     +14.96  1.34M
+b16w8c14   noise 0.02-0.08  140   178   383   62    -27.8 / -30.2 / -31.5      +1.34   0.14M
+           noise 0-0.05     270   220   196   63    -27.1 / -30.5 / -31.3      +0.72   0.14M
+           tone             112   46    72    0     -40.4 / -61.2 / -57.0      -4.25   0.17M
+b2w14c20   noise 0.02-0.08  3     16    17    1737  -27.8 / -75.6 / -76.1      +0.55   1.09M
+           noise 0-0.05     2     4     10    1743  -27.8 / -76.8 / -76.9      +0.12   1.15M
+           tone             13    16    13    0     -42.3 / -114.8 / -103.9    -10.88  1.34M
 =========  ===============  ====  ====  ====  ====  =========================  ======  =======
 
 B is frozen on tones, at two lanes on noise and at 16 lanes on noise from 0
 to 0.05 (D below its threshold), as section 5.3 intends. The default build
-meets the targets in every case. The other builds are held to the same
+meets the targets in all three cases. The other builds are held to the same
 figures as goals, and their misses are listed in section 10. On the 8-bit
 builds the least-squares bank itself reaches only -30.5 to -31.5 dBc on
 noise, because the quantization noise of the 8-bit output fills the image
@@ -628,22 +634,22 @@ overrange and is reported without a target. The last two rows are runs of
 =================  =====  ====  =========  =========================  ======  =======
 Input              dBFS   c     Overrange  Spur before/after/optimum  Excess  Settled
 =================  =====  ====  =========  =========================  ======  =======
-noise              -30.0  1.15  0          -11.2 / -43.0 / -42.5      -0.48   0.36M
-noise              -24.0  1.24  0          -17.2 / -48.8 / -49.1      +0.32   0.35M
-noise              -20.0  1.27  0          -21.2 / -53.2 / -53.4      +0.17   0.30M
-noise              -16.0  1.59  0          -25.2 / -56.8 / -57.5      +0.65   0.77M
-noise              -14.8  1.04  0          -26.3 / -57.8 / -58.6      +0.83   0.77M
-noise              -13.9  1.29  0          -27.2 / -58.6 / -59.6      +0.96   1.01M
-noise              -13.1  1.53  0          -28.0 / -59.2 / -60.3      +1.17   0.90M
-noise              -12.5  1.78  0          -28.6 / -59.6 / -61.0      +1.43   1.02M
-noise              -12.2  1.93  0          -29.0 / -59.9 / -61.3      +1.46   1.02M
-noise              -11.0  1.26  10         -30.1 / -60.8 / -62.5      +1.73   1.02M
-tone               -30.0  1.02  0          -11.2 / -52.8 / -48.0      -4.78   0.66M
-tone               -20.0  1.26  0          -21.2 / -86.9 / -62.4      -24.49  0.35M
-tone               -10.0  1.58  0          -31.0 / -98.3 / -80.4      -17.96  0.50M
-tone               -1.0   1.57  0          -38.8 / -100.9 / -89.8     -11.15  1.27M
-noise, 2^23 words  -30.0  1.10  0          -11.2 / -41.5 / -42.5      +0.98   0.33M
-noise, 2^23 words  -12.2  1.92  0          -28.9 / -60.8 / -61.3      +0.52   2.84M
+noise              -30.0  1.08  0          -11.2 / -42.9 / -42.5      -0.37   0.41M
+noise              -24.0  1.27  0          -17.2 / -49.2 / -49.1      -0.04   0.33M
+noise              -20.0  1.27  0          -21.2 / -53.2 / -53.4      +0.11   0.77M
+noise              -16.0  1.59  0          -25.2 / -56.8 / -57.5      +0.64   1.01M
+noise              -14.8  1.04  0          -26.3 / -58.0 / -58.6      +0.58   1.02M
+noise              -13.9  1.29  0          -27.2 / -58.9 / -59.6      +0.68   1.09M
+noise              -13.1  1.53  0          -28.0 / -59.3 / -60.3      +0.99   1.09M
+noise              -12.5  1.78  0          -28.6 / -59.7 / -61.0      +1.32   1.09M
+noise              -12.2  1.93  0          -29.0 / -60.3 / -61.3      +1.06   1.15M
+noise              -11.0  1.26  10         -30.1 / -61.1 / -62.5      +1.37   1.21M
+tone               -30.0  1.01  0          -11.2 / -54.2 / -48.0      -6.15   0.36M
+tone               -20.0  1.26  0          -21.2 / -86.2 / -62.4      -23.79  0.46M
+tone               -10.0  1.58  0          -31.0 / -103.0 / -80.4     -22.64  1.21M
+tone               -1.0   1.57  0          -38.8 / -105.1 / -89.8     -15.29  1.34M
+noise, 2^23 words  -30.0  1.20  0          -11.2 / -40.4 / -42.5      +2.12   0.36M
+noise, 2^23 words  -12.2  1.93  0          -28.9 / -60.9 / -61.3      +0.39   1.27M
 =================  =====  ====  =========  =========================  ======  =======
 
 The coefficient spur of the engine does not depend on the input level,
@@ -655,9 +661,9 @@ above the optimum at -14.8 dBFS and 2.2 dB above at -12.5 dBFS. Bias from
 the unconverged B was ruled out by starting B at its least-squares value,
 which still left G 400 LSB off (470 LSB without). Rounding of the normalized errors, coefficient resolution
 and saturation were ruled out because the coefficient spur was the same at
-every level and no sample reaches full scale below -12.1 dBFS. The tracking
-gear of section 9.1 brings the coefficient spur to -65 dBc at 2^21 words and
--70 dBc at 2^23 words. At the top of the range the excess after 2^21 words
+every level and no sample reaches full scale below -12.1 dBFS. The gears of
+section 9.1 bring the coefficient spur to -66 to -67 dBc at 2^21 words and
+-72 dBc at 2^23 words. At the top of the range the excess after 2^21 words
 stays close to the target, because the lane-power comparison behind G has an
 error noise of about 1300 LSB per block of 2^16 words, which averages down to
 no less than about 230 LSB rms (-68 dBc) over 2^21 words.
@@ -665,10 +671,25 @@ no less than about 230 LSB rms (-68 dBc) over 2^21 words.
 At -30 dBFS every block used to be frozen as coherent. The raw lane means of
 the coherent test (section 5.4) carry the converter's own offsets, up to 1%
 of full scale apart, which tripped the test below about -24 dBFS with
-MEAN_SHIFT at 2. MEAN_SHIFT now resets to 0, so the test stays clear at
--30 dBFS rms for any offset within the customer's range (at n = 14, 2*L(r)
-is at most 38 and n + L(P_raw) at least 39). A DC alias of a tone is then
-caught once the spread of the lane means reaches about the noise rms.
+MEAN_SHIFT at 2. MEAN_SHIFT now resets to 0. For any offset within the
+customer's range 2*L(r) is then at most 38 at n = 14, against n + L(P_raw)
+of 39 at -30 dBFS rms, so only blocks whose power dips below 2^25 still
+freeze (16 of 183 in the long run). A DC alias of a tone is caught once the
+spread of the lane means reaches about the noise rms.
+
+At -30 dBFS the coefficients are also coarser: K is 150 to 210 LSB (0.15 to
+0.2 output LSB) from the optimum and G 1300 to 1600 LSB, against 30 and 300
+LSB at -16 dBFS. The statistics are taken from the rounded output, and the
+input is an integer, so the output of a lane is a staircase in K with steps
+of one LSB, smoothed only by the spread of G*x, S*(x_n - x_p) and
+B*(x_n + x_p), which is a fraction of an LSB at a signal of 46 LSB rms. On
+the record of the long run, raising K of lane 0 by 64 LSB (1/16 output LSB)
+moved that lane's output mean by 0.98 LSB, and raising G by 512 LSB moved its
+power by 1.3% instead of 0.2%. The engine balances the lane means on that
+staircase, which leaves K up to half an output LSB from the least-squares
+value. The long run at -30 dBFS ends 2.1 dB above the optimum (section 10).
+Taking the statistics from the exact sum with a few fraction bits kept, in
+place of the rounded output, would remove the staircase.
 
 9.3 Targets on the RTL
 ----------------------
@@ -683,32 +704,33 @@ default build. The two other builds are held to them as goals.
 =========  ====================  ==========================  ============================  ===========
 Build      Case                  Spur before/after/optimum   Figures                       Targets
 =========  ====================  ==========================  ============================  ===========
-default    noise 0.02-0.08       -25.1 / -56.8 / -57.4       +0.66 dB, 31.6 dB reduction,  met
-                                                             settled in 0.56M
-default    noise 0-0.05          -25.2 / -56.5 / -56.4       -0.07 dB, settled in 0.38M    met
-default    tone at -1 dBFS       -38.8 / -101.1 / -89.8      -11.29 dB, settled in 1.69M   met
-default    noise at -30 dBFS     -11.2 / -42.3 / -42.5       +0.23 dB, 31.1 dB reduction,  settling
-                                                             settled in 2.56M              missed
-default    noise at -12.2 dBFS   -28.9 / -59.6 / -61.3       +1.69 dB, 30.7 dB reduction,  residual
-                                                             settled in 1.13M              missed
-default    tone at -10 dBFS      -31.0 / -98.9 / -80.4       -18.52 dB, settled in 1.69M   met
-b16w14c20  noise 0.02-0.08       -28.9 / -57.1 / -67.6       +10.44 dB, 28.2 dB            residual
-                                                             reduction, settled in 0.94M   missed
-b16w14c20  tone at -1 dBFS       -40.5 / -100.2 / -109.3     +9.07 dB, settled in 2.44M    both missed
-b2w8c14    noise 0.02-0.08       -27.6 / -31.0 / -30.5       -0.51 dB, 3.4 dB reduction,   reduction
-                                                             settled in 0.19M              missed
+default    noise 0.02-0.08       -25.1 / -57.0 / -57.4       +0.44 dB, 31.8 dB reduction,  met
+                                                             settled in 1.06M
+default    noise 0-0.05          -25.2 / -56.5 / -56.4       -0.05 dB, settled in 0.38M    met
+default    tone at -1 dBFS       -38.8 / -105.1 / -89.8      -15.31 dB, settled in 1.69M   met
+default    noise at -30 dBFS     -11.2 / -42.7 / -42.5       -0.25 dB, 31.6 dB reduction,  settling
+                                                             settled in 2.75M              missed
+default    noise at -12.2 dBFS   -28.9 / -59.7 / -61.3       +1.60 dB, 30.8 dB reduction,  residual
+                                                             settled in 1.25M              missed
+default    tone at -10 dBFS      -31.0 / -103.4 / -80.4      -23.05 dB, settled in 1.75M   met
+b16w14c20  noise 0.02-0.08       -28.9 / -57.2 / -67.6       +10.37 dB, 28.3 dB            residual
+                                                             reduction, settled in 1.25M   missed
+b16w14c20  tone at -1 dBFS       -40.5 / -99.5 / -109.3      +9.80 dB, settled in 2.44M    both missed
+b2w8c14    noise 0.02-0.08       -27.6 / -32.9 / -30.5       -2.35 dB, 5.2 dB reduction,   reduction
+                                                             settled in 1.38M              missed
 b2w8c14    tone at -1 dBFS       -42.4 / -53.0 / -49.9       -3.07 dB, settled in 2.31M    settling
                                                              missed
 =========  ====================  ==========================  ============================  ===========
 
 The first figure is the residual spur against the optimum (target 1.5 dB).
-The RTL and the C model agree word for word. The spur after 3 x 2^20 words
-differs from the C-model figure after 2^21 words by up to 0.3 dB at the
-default build (the residual at -12.2 dBFS is +1.46 dB after 2^21 words on the
-C model and +0.5 dB after 2^23 words). The settling miss at -30 dBFS comes
-from the spread of the measurement: the spur of single windows scatters by
-+-0.7 dB about the quantization floor there, and one window after 2^21 words
-lies 1 dB above the median. Section 10 lists the misses.
+The RTL and the C model agree word for word, but the replay enables the
+engine at another cycle, so its blocks fall on other stretches of the record
+than in the gate. At -12.2 dBFS the residual is +1.60 dB after 2^21 words and
+after 3 x 2^20 words on the RTL, against +1.06 dB after 2^21 words in the
+gate and +0.39 dB after 2^23 words. The settling miss at -30 dBFS comes from
+the spread of the measurement: single windows scatter from -41.5 to
+-43.3 dBc about the quantization floor there, and one window after 2^21
+words lies more than 1 dB above their median. Section 10 lists the misses.
 
 10. Known limitations
 =====================
@@ -721,38 +743,40 @@ listed in the README.
   and the residual spur is about 3 dB above the 3-tap optimum. A statistic
   at another lag would be needed to observe B there.
 * At the top of the input range (-12.2 dBFS rms noise) the residual spur of
-  the default build is +1.46 dB against the optimum on the C model after 2^21
-  words and +1.69 dB on the RTL after 3 x 2^20 words (``make targets``, case
-  e), against the 1.5 dB target. It reaches +0.5 dB after 2^23 words. The
-  blind lane-power comparison that drives G cannot average its noise below
-  about -68 dBc of coefficient spur within 2^21 words, which is within 4 dB
-  of the 12-bit optimum at that level.
-* At -30 dBFS rms the RTL run settles after 2.56M samples per lane
+  the default build is +1.60 dB against the optimum on the RTL after 2^21
+  and 3 x 2^20 words (``make targets``, case e), against the 1.5 dB target.
+  The gate gives +1.06 dB after 2^21 words and +0.39 dB after 2^23 words
+  (``make gate``, level-c1.95 and long-level-12.2). The blind lane-power
+  comparison that drives G cannot average its noise below about -68 dBc of
+  coefficient spur within 2^21 words, which is within 7 dB of the 12-bit
+  optimum at that level.
+* At -30 dBFS rms the residual of the default build is -0.37 dB after 2^21
+  words but +2.12 dB after 2^23 words (``make gate``, long-level-30.0),
+  because the rounded output is a staircase in K and G at that level
+  (section 9.2). The RTL run settles after 2.75M samples per lane
   (``make targets``, case d), against 2^21, because single windows of the
-  spur scatter by +-0.7 dB about the quantization floor. The residual is
-  +0.23 dB.
+  spur scatter from -41.5 to -43.3 dBc about the quantization floor. Its
+  residual is -0.25 dB.
 * B moves slowly on noise (its time constant is several thousand blocks in
   tracking), so convergence of B to its least-squares value has not been
   shown within 2^21 words.
 * The 16-lane 14-bit build misses the 1.5 dB goal: +10.9 dB on noise over
-  0.02 to 0.08, +4.0 dB on noise over 0 to 0.05 and +14.6 dB on the tone
-  (``make gate``, cases band-16, low-16 and tone-16; +10.4 and +9.1 dB on
-  the RTL). Its coefficients reach about the same relative accuracy as the
-  default build's, but the 14-bit optimum lies 10 dB lower. On 0.02 to 0.08
-  the band holds fs/16, so each lane's block mean carries the input near
-  fs/16 (several output LSB per block of 2^14 words), and the sign updates
-  spread that noise into K of every lane (1825 LSB rms left). On
-  0 to 0.05 B is frozen and 4051 LSB from its optimum. On the tone the
-  smoothest skew pattern stays 64 LSB off, because it reaches e_s with a
-  weight of 0.15 only (section 9.1).
-* The 4-lane 14-bit build misses the goal on the tone by 3.3 dB
-  (``make gate``, tone-b4w14c20): K, G and S each leave about -104 dBc
-  against a 14-bit optimum of -110 dBc.
-* On the 8-bit builds the spur on noise over 0.02 to 0.08 falls by 2.3 to
-  3.4 dB only, against the 20 dB goal (``make gate``, band-b2w8c14 and
+  0.02 to 0.08, +5.9 dB on noise over 0 to 0.05 and +15.0 dB on the tone
+  (``make gate``, band-16, low-16 and tone-16; +10.4 and +9.8 dB on the RTL,
+  ``make targets``, cases g and h). Its coefficients reach about the same
+  relative accuracy as the default build's, but the 14-bit optimum lies
+  10 dB lower. On 0.02 to 0.08 the band holds fs/16, so each lane's block
+  mean carries the input near fs/16 (several output LSB per block of 2^14
+  words), and the sign updates spread that noise into K of every lane
+  (1825 LSB rms left). On 0 to 0.05 B is frozen and 4051 LSB from its
+  optimum. On the tone the smoothest skew pattern stays 65 LSB off, because
+  it reaches e_s with a weight of 0.15 only (section 9.1). The tone also
+  settles after 2.44M samples on the RTL.
+* On the 8-bit builds the spur on noise over 0.02 to 0.08 falls by 2.4 to
+  5.4 dB only, against the 20 dB goal (``make gate``, band-b2w8c14 and
   band-b16w8c14, and ``make targets``, case i), because the 8-bit
   quantization noise in the image bands sets the optimum at -30.5 to
-  -31.5 dBc. The residual is within 1.3 dB of the optimum. The b2w8c14 tone
+  -31.5 dBc. The residual is within 1.4 dB of the optimum. The b2w8c14 tone
   settles after 2.31M samples on the RTL (``make targets``, case j), because
-  single windows swing by up to 5 dB (-48.9 to -54.3 dBc) with the 8-bit
+  single windows alternate between -52.5 and -54.3 dBc with the 8-bit
   quantization spurs of the tone close to the optimum.
