@@ -106,7 +106,7 @@ def main():
     spec["words"] = args.words
     case = gate.make_case(spec, args.words)
     lane_file = os.path.join(args.build_dir, f"misadjust-{args.case}.bin")
-    samples, equations = gate.prepare(case, spec, lane_file)
+    samples, _, equations = gate.prepare(case, spec, lane_file)
     fixed_b = np.zeros(lanes) if case.signal.is_tone() else None
     optimum = cm.round_bank(cm.solve_bank(equations, case.build, fixed_b), case.build)
 
@@ -114,7 +114,7 @@ def main():
     periodic = dict(spec, words=4096, name=f"misadjust-{args.case}-periodic")
     periodic_case = gate.make_case(periodic, 4096)
     periodic_file = os.path.join(args.build_dir, f"misadjust-{args.case}-periodic.bin")
-    _, periodic_equations = gate.prepare(periodic_case, periodic, periodic_file)
+    _, _, periodic_equations = gate.prepare(periodic_case, periodic, periodic_file)
     periodic_optimum = cm.round_bank(cm.solve_bank(periodic_equations, periodic_case.build, fixed_b),
                                      periodic_case.build)
     alpha = sensitivities(driver, periodic, periodic_file, periodic_optimum, gears)
