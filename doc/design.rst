@@ -615,8 +615,8 @@ b2w14c20   noise 0.02-0.08  3     16    17    1737  -27.8 / -75.6 / -76.1      +
            tone             13    16    13    0     -42.3 / -114.8 / -103.9    -10.88  1.34M
 =========  ===============  ====  ====  ====  ====  =========================  ======  =======
 
-B is frozen on tones, at two lanes on noise and at 16 lanes on noise from 0
-to 0.05 (D below its threshold), as section 5.3 intends. The default build
+B is frozen on tones, at two lanes on noise and at four and 16 lanes on
+noise from 0 to 0.05 (D below its threshold), as section 5.3 intends. The default build
 meets the targets in all three cases. The other builds are held to the same
 figures as goals, and their misses are listed in section 10. On the 8-bit
 builds the least-squares bank itself reaches only -30.5 to -31.5 dBc on
