@@ -96,6 +96,7 @@
 #define CHG_VERDICT_GOOD            0x00000200u
 #define CHG_VERDICT_REVERT          0x00000400u
 #define CHG_VERDICT_VALID           0x00000800u
+#define CHG_VERDICT_B_FAR           0x00001000u
 
 /* QUAL */
 #define CHG_QUAL_LOW_POWER_SHIFT    0

@@ -185,17 +185,18 @@ static int degenerate(wide_t total, wide_t lagged, int shift)
   return total - magnitude_of(lagged) < shift_down(total, shift);
 }
 
-int chg_ref_error(int lanes, int width, int coef_w,
-                  int block_log2, int enabled, int aborted, int clip_count,
-                  const long long *mean, const long long *power,
-                  const long long *pair, const long long *lag,
-                  const long long *alt,
-                  long long cross_minus, long long cross_plus,
-                  const int *k_active,
-                  int low_power, int degen_shift, int coh_shift,
-                  int mean_shift, int bfreeze_shift, int clip_limit,
-                  int *e_k, int *e_g, int *e_s, int *e_b,
-                  long long *metric)
+int chg_ref_error_far(int lanes, int width, int coef_w,
+                      int block_log2, int enabled, int aborted, int clip_count,
+                      const long long *mean, const long long *power,
+                      const long long *pair, const long long *lag,
+                      const long long *alt,
+                      long long cross_minus, long long cross_plus,
+                      const int *k_active,
+                      int low_power, int degen_shift, int coh_shift,
+                      int mean_shift, int bfreeze_shift, int clip_limit,
+                      struct chg_far *far,
+                      int *e_k, int *e_g, int *e_s, int *e_b,
+                      long long *metric)
 {
   int    lane_bits = log2_of(lanes);
   int    err_frac  = coef_w + 4;
@@ -216,6 +217,10 @@ int chg_ref_error(int lanes, int width, int coef_w,
   int    reasons = 0;
   int    qualified, b_freeze, d_negative;
   int    m;
+  int    span = far && lanes > 2 ? far->lag : 0;
+  int    use_far = 0;
+  wide_t zr[LANES_MAX];
+  wide_t sum_zr = 0, a_far = 0, n_z = 0, d_far = 0;
 
   /* mean removal */
   for (m = 0; m < lanes; m++)
@@ -239,6 +244,16 @@ int chg_ref_error(int lanes, int width, int coef_w,
       sum_cp += cp[m];
   }
 
+  /* far products, mean removed */
+  if (span) {
+    for (m = 0; m < lanes; m++) {
+      zr[m] = (wide_t)far->far[m]
+            - shift_up(mu[m] * mu[(m + span) % lanes], n - 2 * MEAN_FRAC);
+      sum_zr += zr[m];
+    }
+    a_far = shift_down(sum_zr, lane_bits);
+  }
+
   /* pass 1 */
   p      = shift_down(sum_pw, lane_bits);
   p_raw  = shift_down(sum_power, lane_bits);
@@ -258,8 +273,51 @@ int chg_ref_error(int lanes, int width, int coef_w,
 
   d = norm.valid ? shift_up(n_p * n_x, lane_bits) - 2 * (lanes - 1) * n_l * n_r : 0;
   threshold  = ((lanes - 1) * n_p * n_p) >> bfreeze_shift;
-  b_freeze   = norm.valid && magnitude_of(d) < threshold;
-  d_negative = norm.valid && d < 0;
+
+  /* far estimate: D_far = P*(R(d-1) + R(d+1)) - 2*R(1)*R(d), figures of
+   * other lags taken from the held sums of earlier blocks */
+  if (span && norm.valid) {
+    wide_t figure[CHG_FAR_LAG_MAX + 2];
+    int    have = 1;
+    int    k;
+
+    for (k = 0; k <= CHG_FAR_LAG_MAX + 1; k++)
+      figure[k] = 0;
+    figure[0] = n_p;
+    figure[1] = n_r;
+    for (k = CHG_FAR_LAG_MIN; k <= CHG_FAR_LAG_MAX; k++) {
+      int slot = k - CHG_FAR_LAG_MIN;
+
+      if (k == span)
+        continue;
+      if (k != span - 1 && k != span + 1)
+        continue;
+      if (!far->held_valid[slot]) {
+        have = 0;
+        continue;
+      }
+      figure[k] = normalize(&norm, shift_down(far->held[slot], (int)far->held_log2[slot] - n));
+    }
+    n_z = normalize(&norm, a_far);
+    figure[span] = n_z;
+    if (span + 1 > CHG_FAR_LAG_MAX)
+      have = 0;
+    if (have) {
+      d_far = n_p * (figure[span - 1] + figure[span + 1]) - 2 * n_r * n_z;
+      use_far = magnitude_of(d_far) * (lanes - 1) > magnitude_of(d);
+    }
+  }
+  if (far) {
+    far->sum = a_far;
+    far->selected = use_far;
+  }
+  if (use_far) {
+    b_freeze   = magnitude_of(d_far) * (lanes - 1) < threshold;
+    d_negative = d_far < 0;
+  } else {
+    b_freeze   = norm.valid && magnitude_of(d) < threshold;
+    d_negative = norm.valid && d < 0;
+  }
 
   /* qualifier */
   if (!enabled)
@@ -312,6 +370,15 @@ int chg_ref_error(int lanes, int width, int coef_w,
     wide_t a  = normalize(&norm, lg[m] - a_lag);
     wide_t eb = sat_symmetric(trunc_shift(n_p * a - n_l * eg, err_frac), err_w);
 
+    if (use_far) {
+      int    ahead  = (m + span) % lanes;
+      int    behind = (m + lanes - span) % lanes;
+      wide_t v = normalize(&norm, zr[m] + zr[behind] - 2 * a_far);
+      wide_t u = normalize(&norm, 2 * pw[m] + pw[ahead] + pw[behind] - 4 * p);
+
+      eb = sat_symmetric(trunc_shift(n_p * v - shift_down(n_z * u, 1), err_frac), err_w);
+    }
+
     e_k[m] = (int)ek;
     e_g[m] = (int)eg;
     e_s[m] = (int)es;
@@ -325,6 +392,24 @@ int chg_ref_error(int lanes, int width, int coef_w,
        | (qualified  ? (int)CHG_VERDICT_QUALIFIED  : 0)
        | (b_freeze   ? (int)CHG_VERDICT_B_FREEZE   : 0)
        | (d_negative ? (int)CHG_VERDICT_D_NEGATIVE : 0);
+}
+
+int chg_ref_error(int lanes, int width, int coef_w,
+                  int block_log2, int enabled, int aborted, int clip_count,
+                  const long long *mean, const long long *power,
+                  const long long *pair, const long long *lag,
+                  const long long *alt,
+                  long long cross_minus, long long cross_plus,
+                  const int *k_active,
+                  int low_power, int degen_shift, int coh_shift,
+                  int mean_shift, int bfreeze_shift, int clip_limit,
+                  int *e_k, int *e_g, int *e_s, int *e_b,
+                  long long *metric)
+{
+  return chg_ref_error_far(lanes, width, coef_w, block_log2, enabled, aborted, clip_count,
+                           mean, power, pair, lag, alt, cross_minus, cross_plus, k_active,
+                           low_power, degen_shift, coh_shift, mean_shift, bfreeze_shift,
+                           clip_limit, NULL, e_k, e_g, e_s, e_b, metric);
 }
 
 /* ============================================================================
@@ -420,6 +505,7 @@ struct sums {
   long long pair[LANES_MAX];
   long long lag[LANES_MAX];
   long long alt[LANES_MAX];
+  long long far[LANES_MAX];
   long long cross_minus;
   long long cross_plus;
   unsigned  clip_count;
@@ -473,6 +559,15 @@ struct chg_model {
   unsigned      snap_log2;
   int           snap_taken;
   int           snap_valid;
+  int           far_lag;
+  int           snap_far_lag;
+
+  /* far sums held for the second B estimate */
+  long long     far_held[CHG_FAR_LAGS];
+  int           far_held_log2[CHG_FAR_LAGS];
+  int           far_held_valid[CHG_FAR_LAGS];
+  int           far_option;
+  int           last_error[FIELDS][LANES_MAX];
 
   /* sequence */
   int seq_count;
@@ -622,12 +717,15 @@ void chg_model_reset(void *handle)
   int lanes  = m->lanes;
   int width  = m->width;
   int coef_w = m->coef_w;
+  int option = m->far_option;
   int field;
 
   memset(m, 0, sizeof *m);
   m->lanes   = lanes;
   m->width   = width;
   m->coef_w  = coef_w;
+  m->far_option = option;
+  m->far_lag = CHG_FAR_LAG_MIN;
   m->seq_len = 2 * lanes + SEQ_EXTRA;
 
   gear_reset(m, &m->gears[0], 0);
@@ -1042,21 +1140,42 @@ static void decide(struct chg_model *m, unsigned *causes)
   int       verdict, qualified, b_freeze;
   int       good = 0, revert = 0;
   int       lane, reason;
+  struct chg_far far;
 
   for (lane = 0; lane < m->lanes; lane++)
     k_active[lane] = m->active[lane][CHG_FIELD_K];
 
-  verdict = chg_ref_error(m->lanes, m->width, m->coef_w,
-                          (int)m->snap_log2, m->snap_enabled, m->snap.aborted,
-                          (int)m->snap.clip_count,
-                          m->snap.mean, m->snap.power, m->snap.pair,
-                          m->snap.lag, m->snap.alt,
-                          m->snap.cross_minus, m->snap.cross_plus, k_active,
-                          m->low_power, (int)m->degen_shift, (int)m->coh_shift,
-                          (int)m->mean_shift, (int)m->bfreeze_shift, (int)m->clip_limit,
-                          e_k, e_g, e_s, e_b, &metric);
+  memset(&far, 0, sizeof far);
+  far.lag = m->far_option && m->lanes > 2 ? m->snap_far_lag : 0;
+  far.far = m->snap.far;
+  memcpy(far.held, m->far_held, sizeof far.held);
+  memcpy(far.held_log2, m->far_held_log2, sizeof far.held_log2);
+  memcpy(far.held_valid, m->far_held_valid, sizeof far.held_valid);
+
+  verdict = chg_ref_error_far(m->lanes, m->width, m->coef_w,
+                              (int)m->snap_log2, m->snap_enabled, m->snap.aborted,
+                              (int)m->snap.clip_count,
+                              m->snap.mean, m->snap.power, m->snap.pair,
+                              m->snap.lag, m->snap.alt,
+                              m->snap.cross_minus, m->snap.cross_plus, k_active,
+                              m->low_power, (int)m->degen_shift, (int)m->coh_shift,
+                              (int)m->mean_shift, (int)m->bfreeze_shift, (int)m->clip_limit,
+                              &far, e_k, e_g, e_s, e_b, &metric);
   qualified = (verdict & CHG_VERDICT_QUALIFIED) != 0;
   b_freeze  = (verdict & CHG_VERDICT_B_FREEZE) != 0;
+  memcpy(m->last_error[CHG_FIELD_K], e_k, sizeof e_k);
+  memcpy(m->last_error[CHG_FIELD_G], e_g, sizeof e_g);
+  memcpy(m->last_error[CHG_FIELD_S], e_s, sizeof e_s);
+  memcpy(m->last_error[CHG_FIELD_B], e_b, sizeof e_b);
+
+  /* far sum held from qualified blocks only */
+  if (far.lag && qualified) {
+    int slot = far.lag - CHG_FAR_LAG_MIN;
+
+    m->far_held[slot]       = far.sum;
+    m->far_held_log2[slot]  = (int)m->snap_log2;
+    m->far_held_valid[slot] = 1;
+  }
 
   if (qualified) {
     int q_min[FIELDS], q_max[FIELDS];
@@ -1133,6 +1252,7 @@ static void decide(struct chg_model *m, unsigned *causes)
   m->verdict = (unsigned)verdict
              | (good   ? CHG_VERDICT_GOOD   : 0u)
              | (revert ? CHG_VERDICT_REVERT : 0u)
+             | (far.selected ? CHG_VERDICT_B_FAR : 0u)
              | CHG_VERDICT_VALID;
   m->metric = (unsigned long long)metric > 0xFFFFFFFFull ? 0xFFFFFFFFu : (unsigned)metric;
 }
@@ -1151,6 +1271,7 @@ static void add_sums(struct sums *total, const struct sums *part, int lanes)
     total->pair[lane]  += part->pair[lane];
     total->lag[lane]   += part->lag[lane];
     total->alt[lane]   += part->alt[lane];
+    total->far[lane]   += part->far[lane];
   }
   total->cross_minus += part->cross_minus;
   total->cross_plus  += part->cross_plus;
@@ -1182,6 +1303,8 @@ static void form_products(struct chg_model *m, const struct result *word,
     p->pair[lane]  = y * right;
     p->lag[lane]   = y * next->y[lane];
     p->alt[lane]   = (word->index & 1u) ? -y : y;
+    p->far[lane]   = y * (lane + m->far_lag < lanes ? word->y[lane + m->far_lag]
+                                                    : next->y[lane + m->far_lag - lanes]);
   }
   for (lane = 0; lane < lanes - 1; lane++) {
     p->cross_minus += (long long)word->y[lane + 1] * next->y[lane];
@@ -1203,6 +1326,9 @@ static void step_statistics(struct chg_model *m)
     m->snap_enabled = m->block_enabled;
     m->snap_log2    = m->block_log2;
     m->snap_taken   = 1;
+    m->snap_far_lag = m->far_lag;
+    if (m->lanes > 2)
+      m->far_lag = m->far_lag == CHG_FAR_LAG_MAX ? CHG_FAR_LAG_MIN : m->far_lag + 1;
     memset(&m->accum, 0, sizeof m->accum);
     m->accum_done = 0;
   }
@@ -1502,6 +1628,8 @@ long long chg_model_snap(void *handle, int stat, int lane)
   case 9:  return m->snap.aborted;
   case 10: return m->snap_enabled;
   case 11: return m->snap_log2;
+  case 12: return (lane < 0 || lane >= m->lanes) ? 0 : m->snap.far[lane];
+  case 13: return m->snap_far_lag;
   default: return 0;
   }
 }
@@ -1535,4 +1663,21 @@ int chg_model_state(void *handle, int what)
   case 7:  return (int)m->index;
   default: return 0;
   }
+}
+
+void chg_model_option(void *handle, int option, int value)
+{
+  struct chg_model *m = (struct chg_model *)handle;
+
+  if (option == CHG_MODEL_OPT_FAR)
+    m->far_option = value != 0;
+}
+
+int chg_model_error(void *handle, int field, int lane)
+{
+  const struct chg_model *m = (const struct chg_model *)handle;
+
+  if (lane < 0 || lane >= m->lanes || field < 0 || field >= FIELDS)
+    return 0;
+  return m->last_error[field][lane];
 }

@@ -10,6 +10,12 @@ extern "C" {
 #endif
 
 #define CHG_MODEL_MAX_LANES 16
+#define CHG_FAR_LAG_MIN     2
+#define CHG_FAR_LAG_MAX     4
+#define CHG_FAR_LAGS        (CHG_FAR_LAG_MAX - CHG_FAR_LAG_MIN + 1)
+
+/* model options, none of them set in the RTL comparisons */
+#define CHG_MODEL_OPT_FAR   0
 
 /* ============================================================================
  * Cycle model
@@ -31,6 +37,8 @@ long long chg_model_snap(void *model, int stat, int lane);
 int       chg_model_snap_valid(void *model);
 int       chg_model_swap_done(void *model);
 int       chg_model_state(void *model, int what);
+void      chg_model_option(void *model, int option, int value);
+int       chg_model_error(void *model, int field, int lane);
 
 /* ============================================================================
  * Unit formulas
@@ -56,6 +64,34 @@ int chg_ref_error(int lanes, int width, int coef_w,
                   int mean_shift, int bfreeze_shift, int clip_limit,
                   int *e_k, int *e_g, int *e_s, int *e_b,
                   long long *metric);
+
+/* Far statistic of one snapshot for the second B estimate. lag is d of the
+ * snapshot (0 when the estimate is not formed). held holds the lane-averaged,
+ * mean-removed far sums of the last blocks of lags 2 to 4 with their block
+ * length log2. The former returns this block's sum and whether the far
+ * estimate drove e_b. */
+struct chg_far {
+  int              lag;
+  const long long *far;
+  long long        held[CHG_FAR_LAGS];
+  int              held_log2[CHG_FAR_LAGS];
+  int              held_valid[CHG_FAR_LAGS];
+  long long        sum;
+  int              selected;
+};
+
+int chg_ref_error_far(int lanes, int width, int coef_w,
+                      int block_log2, int enabled, int aborted, int clip_count,
+                      const long long *mean, const long long *power,
+                      const long long *pair, const long long *lag,
+                      const long long *alt,
+                      long long cross_minus, long long cross_plus,
+                      const int *k_active,
+                      int low_power, int degen_shift, int coh_shift,
+                      int mean_shift, int bfreeze_shift, int clip_limit,
+                      struct chg_far *far,
+                      int *e_k, int *e_g, int *e_s, int *e_b,
+                      long long *metric);
 
 /* Adaptation of one lane, arrays indexed by field (K, G, S, B). error holds
  * e_k, e_g, e_s, e_b. The step state q, last and run is updated in place,

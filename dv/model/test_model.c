@@ -302,6 +302,50 @@ static void test_error_formulas(struct bench *b)
     check_error_case(b, &cases[index]);
 }
 
+/* Four lanes at P = 2^22 (norm is the identity), R(1) = 0 and D = 0, far at
+ * lag 2 with H[3] held. D_far = 2^22 * H[3], and e_b = zr[m] + zr[m-2]. */
+static int far_case(struct bench *b, const char *name, int lanes, long long held, int valid,
+                    int expect_verdict, int expect_selected, const int *expect_b)
+{
+  long long power[4], zero[4] = { 0 };
+  long long far_sums[4] = { 100, -100, 300, -300 };
+  int       k_active[4] = { 0 };
+  int       e_k[4], e_g[4], e_s[4], e_b[4];
+  long long metric;
+  struct chg_far far;
+  int       verdict, lane, ok;
+
+  for (lane = 0; lane < 4; lane++)
+    power[lane] = 4194304;
+  memset(&far, 0, sizeof far);
+  far.lag           = 2;
+  far.far           = far_sums;
+  far.held[1]       = held;
+  far.held_log2[1]  = 8;
+  far.held_valid[1] = valid;
+  verdict = chg_ref_error_far(lanes, 12, 18, 8, 1, 0, 0, zero, power, zero, zero, zero,
+                              0, 0, k_active, 4, 6, 4, 2, 6, 16, &far,
+                              e_k, e_g, e_s, e_b, &metric);
+  ok = verdict == expect_verdict && far.selected == expect_selected && far.sum == 0;
+  for (lane = 0; lane < lanes; lane++)
+    ok &= e_b[lane] == expect_b[lane] && e_g[lane] == 0 && e_s[lane] == 0;
+  CHECK(b, ok, "%s: verdict 0x%X selected %d e_b %d %d", name, verdict, far.selected,
+        e_b[0], e_b[1]);
+  return ok;
+}
+
+static void test_error_far(struct bench *b)
+{
+  static const int alternate[4] = { 400, -400, 400, -400 };
+  static const int none[4]      = { 0, 0, 0, 0 };
+
+  far_case(b, "far selected", 4, 1 << 20, 1, 0x040, 1, alternate);
+  far_case(b, "far with D_far < 0", 4, -(1 << 20), 1, 0x140, 1, alternate);
+  far_case(b, "far without H[3]", 4, 1 << 20, 0, 0x0C0, 0, none);
+  far_case(b, "far below threshold", 4, 1 << 12, 1, 0x0C0, 1, alternate);
+  far_case(b, "far unused at two lanes", 2, 1 << 20, 1, 0x0C0, 0, none);
+}
+
 static void test_adapt_exponent(struct bench *b)
 {
   int error[4]  = { 5, 0, 0, 0 };
@@ -706,6 +750,12 @@ static void test_block_timing(struct bench *b)
   ok &= chg_model_snap(b->model, 5, 0) == 7 * 2304;
   CHECK(b, ok, "snapshot of a constant block");
 
+  /* second window, far lag 3 */
+  ok = chg_model_snap(b->model, 13, 0) == 3;
+  for (lane = 0; lane < 8; lane++)
+    ok &= chg_model_snap(b->model, 12, lane) == 2304;
+  CHECK(b, ok, "far sums and lag of the second window");
+
   /* disabled, low power and degenerate */
   CHECK(b, reg_read(b, CHG_VERDICT) == 0x815u, "verdict");
   CHECK(b, reg_read(b, CHG_COUNTER(CHG_CNT_BLOCKS)) == 2u, "blocks counted");
@@ -772,6 +822,7 @@ int main(void)
   test_fir(&bench);
   test_error_no_power(&bench);
   test_error_formulas(&bench);
+  test_error_far(&bench);
   test_adapt_exponent(&bench);
   test_latency(&bench);
   test_reset_status(&bench);
