@@ -95,7 +95,7 @@ $(PYLIB)/.installed: dv/convmodel/requirements.txt
 
 gate: $(PYLIB)/.installed
 	@mkdir -p $(BUILD_DIR)/gate
-	$(PYTHON_ENV) python3 dv/convmodel/gate.py --build-dir $(BUILD_DIR)/gate --gears reset \
+	$(PYTHON_ENV) python3 dv/convmodel/gate.py --build-dir $(BUILD_DIR)/gate --gears proposed \
 	  --json $(BUILD_DIR)/gate/results.json
 
 # customer targets on the RTL

@@ -4,6 +4,7 @@
 # ============================================================================
 
 import argparse
+import concurrent.futures
 import hashlib
 import json
 import os
@@ -30,6 +31,7 @@ VERDICT_QUALIFIED = 0x040
 VERDICT_B_FREEZE = 0x080
 VERDICT_D_NEGATIVE = 0x100
 VERDICT_REVERT = 0x400
+VERDICT_B_FAR = 0x1000
 REASON_COHERENT = 0x020
 STATUS_GEAR = 0x008
 
@@ -37,18 +39,21 @@ BUILDS = {"default": (8, 12, 18), "b2w14c20": (2, 14, 20), "b16w14c20": (16, 14,
           "b2w8c14": (2, 8, 14), "b16w8c14": (16, 8, 14), "b4w14c20": (4, 14, 20)}
 
 TAIL_WORDS = 1 << 16
+CONVERGE_WORDS = 1 << 21
 
 # ============================================================================
 # Gears
 # ============================================================================
 
-# Proposed defaults. Step bounds are (q_min, q_max, q_init) per field K, G,
-# S, B. Guard bounds are multiples of LANES << (COEF_W - 1).
+# Proposed defaults, the reset values except the B step bounds, which let B
+# travel its range within the acquisition gear. Step bounds are (q_min,
+# q_max, q_init) per field K, G, S, B. Guard bounds are multiples of
+# LANES << (COEF_W - 1).
 PROPOSED = {
     "acq": {"block_log2": 14, "up_run": 2, "leak": 0,
-            "steps": [(2, 12, 8), (5, 11, 8), (6, 11, 7), (0, 3, 0)], "good": 1, "revert": 8},
+            "steps": [(2, 12, 8), (5, 11, 8), (6, 11, 7), (4, 10, 8)], "good": 1, "revert": 8},
     "trk": {"block_log2": 16, "up_run": 3, "leak": 0,
-            "steps": [(0, 0, 0), (2, 2, 2), (3, 3, 3), (0, 0, 0)], "good": 1, "revert": 8},
+            "steps": [(0, 0, 0), (2, 2, 2), (3, 3, 3), (3, 3, 3)], "good": 1, "revert": 8},
     "acq_updates": 64, "revert_count": 4, "bfreeze_shift": 6,
     "low_power": 4, "degen_shift": 6, "coh_shift": 4, "mean_shift": 2,
 }
@@ -85,14 +90,26 @@ def level_for(c_factor, width):
     return 10 * np.log10(c_factor * 2.0 ** (2 * width - 8) / (2.0 ** (2 * width - 3)))
 
 
+# noise bands and tones on which B must reach its least-squares value
+B_BANDS = (("flat373", "noise:0:0.373@-16"), ("flat115", "noise:0:0.115@-16"),
+           ("low", "noise:0:0.05@-16"), ("band", "noise:0.02:0.08@-16"),
+           ("mid", "noise:0.15:0.35@-16"), ("high", "noise:0.40:0.48@-16"),
+           ("tone", "tone:%.10f@-1" % (3297 / 65536)),
+           ("tonehigh", "tone:%.10f@-1" % (28211 / 65536)))
+
+
 def gate_cases():
     cases = []
     tone = "tone:%.10f@-1" % (3297 / 65536)
     for build in ("b2w14c20", "default", "b16w14c20"):
         lanes = BUILDS[build][0]
-        for tag, signal in (("band", "noise:0.02:0.08@-16"), ("low", "noise:0:0.05@-16"),
-                            ("tone", tone)):
-            cases.append({"name": f"{tag}-{lanes}", "build": build, "signal": signal})
+        for tag, signal in B_BANDS:
+            cases.append({"name": f"{tag}-{lanes}", "build": build, "signal": signal,
+                          "expect": "b_reached"})
+        cases.append({"name": f"bw-only-{lanes}", "build": build, "mismatch_only": "bandwidth",
+                      "signal": "noise:0:0.28@-16", "expect": "converged", "words": 3 << 20})
+    cases.append({"name": "bw-wide-8", "build": "default", "mismatch_only": "bandwidth",
+                  "signal": "noise:0:0.373@-16", "expect": "converged", "words": 3 << 20})
     for c_factor in (1.05, 1.3, 1.55, 1.8, 1.95):
         level = level_for(c_factor, 12)
         cases.append({"name": f"level-c{c_factor:.2f}", "build": "default",
@@ -110,7 +127,29 @@ def gate_cases():
                         ("tone", tone)):
         cases.append({"name": f"long-{tag}-8", "build": "default", "signal": signal,
                       "words": 1 << 23})
+
     return cases
+
+
+def flat_correlation(lag, low, high):
+    if lag == 0:
+        return 1.0
+    omega = 2 * np.pi * lag
+    return (np.sin(omega * high) - np.sin(omega * low)) / (omega * (high - low))
+
+
+def freeze_conditioning(lanes, threshold):
+    """Largest least-squares B sensitivity D1 over flat bands (width up to
+    0.45 of the full rate) on which D and the far sensitivities of lags 2 and
+    3 are all below the freeze threshold, so that B freezes in every block."""
+    worst, where = 0.0, None
+    for low in np.arange(0.0, 0.5, 0.005):
+        for high in np.arange(low + 0.01, min(0.5001, low + 0.4501), 0.005):
+            r = lambda lag: flat_correlation(lag, low, high)
+            sens = lambda d: r(0) * (r(d - 1) + r(d + 1)) - 2 * r(1) * r(d)
+            if max(abs(sens(lanes)), abs(sens(2)), abs(sens(3))) < threshold and sens(1) > worst:
+                worst, where = sens(1), f"{low:.3f} to {high:.3f}"
+    return worst, where
 
 
 def make_case(spec, words):
@@ -118,6 +157,10 @@ def make_case(spec, words):
     build = cm.Build(lanes, width, coef_w)
     mismatch = cm.Mismatch.draw(spec.get("mismatch_seed", "kestrel"), lanes, width,
                                 spec.get("mismatch_scale", 1.0))
+    if spec.get("mismatch_only") == "bandwidth":
+        mismatch.gain[:] = 0.0
+        mismatch.offset[:] = 0.0
+        mismatch.skew[:] = 0.0
     return cm.Case(build, mismatch, cm.Signal.parse(spec["signal"]), words,
                    spec.get("signal_seed", "heron"))
 
@@ -214,6 +257,8 @@ def run_case(spec, args, driver, gears):
         writes.append((CTRL, 0x100))
     command = [driver, str(lanes), str(width), str(coef_w), lane_file, "-e", "-x",
                "-n", str(clocks), "-o", out_file, "-t", str(TAIL_WORDS)]
+    if not args.single_b:
+        command.append("-f")
     for addr, data in writes:
         command += ["-w", f"0x{addr:03x}=0x{data:08x}"]
     run = subprocess.run(command, capture_output=True, text=True, check=True)
@@ -221,6 +266,11 @@ def run_case(spec, args, driver, gears):
         print(run.stderr, file=sys.stderr)
     blocks = parse_blocks(run.stdout, lanes)
     tail, _, _ = cm.read_lanes(out_file)
+
+    # least-squares B sensitivity of the input, D1 = R(0)(R(0) + R(2)) - 2 R(1)^2
+    flat = (samples - samples.mean(axis=0)).reshape(-1).astype(float)
+    rho = lambda lag: float(np.mean(flat[:-lag] * flat[lag:]) / np.mean(flat * flat))
+    fit_sensitivity = 1.0 + rho(2) - 2.0 * rho(1) ** 2
 
     # qualified blocks and the B freeze
     qualified = [b for b in blocks if b["verdict"] & VERDICT_QUALIFIED]
@@ -261,6 +311,10 @@ def run_case(spec, args, driver, gears):
     # convergence of the output-equivalent spur
     floor = 10 ** (spur_out["optimum"]["spur_db"] / 10) - 10 ** (coef["optimum"] / 10)
     floor = max(floor, 0.0)
+
+    # output spur that the B left costs against the least-squares bank
+    b_cost = 10 * np.log10((10 ** (cm.spur_analytic(case, optimum)["spur_db"] / 10) + floor)
+                           / (10 ** (cm.spur_analytic(case, full)["spur_db"] / 10) + floor))
     track = []
     for row in blocks:
         value = 10 ** (cm.spur_analytic(case, bank_of(row, "A"))["spur_db"] / 10)
@@ -311,6 +365,8 @@ def run_case(spec, args, driver, gears):
                       B=field_error(final, full, "B")),
         "distance": dict({f: field_error(reset, optimum, f) for f in "KGS"},
                          B=field_error(reset, full, "B")),
+        "b_cost": float(b_cost), "d1": fit_sensitivity, "far_blocks": sum(1 for b in qualified
+                                                   if b["verdict"] & VERDICT_B_FAR),
         "coef_spur": coef, "out_spur": {k: v["spur_db"] for k, v in spur_out.items()},
         "out_floor": spur_out["optimum"]["floor_db"],
         "steady": float(steady), "steady_coef": float(steady_coef),
@@ -319,6 +375,7 @@ def run_case(spec, args, driver, gears):
         "b_rule": (rule_checked, rule_broken),
         "final": {f: final[f].tolist() for f in cm.FIELDS},
         "optimum": {f: np.round(optimum[f], 2).tolist() for f in cm.FIELDS},
+        "full": {f: np.round(full[f], 2).tolist() for f in cm.FIELDS},
     }
     if "preset_b" in spec:
         lane, value = spec["preset_b"]
@@ -363,6 +420,13 @@ def verdicts(result):
     out = result["out_spur"]
     if out["after"] > out["optimum"] + 1.5:
         failed.append("spur %.1f dB above the optimum" % (out["after"] - out["optimum"]))
+    if expect == "b_reached" and result["d1"] >= 2.0 ** -PROPOSED["bfreeze_shift"] \
+            and result["b_frozen"] > result["qualified"] * 2 // 3:
+        failed.append("B frozen in %d of %d blocks where the fit places it (D1 %.3f)"
+                      % (result["b_frozen"], result["qualified"], result["d1"]))
+    if expect == "converged" and (result["converge"] is None
+                                  or result["converge"] > CONVERGE_WORDS):
+        failed.append("not within 1 dB of its steady state in %d words" % CONVERGE_WORDS)
     if "0.02:0.08" in result["signal"] and out["before"] - out["after"] < 20.0:
         failed.append("spur reduction %.1f dB" % (out["before"] - out["after"]))
     return failed
@@ -377,7 +441,8 @@ def print_row(r):
           f"{r['coef_spur']['optimum']:6.1f} | out {r['out_spur']['before']:6.1f} "
           f"{r['out_spur']['after']:6.1f} {r['out_spur']['optimum']:6.1f} | "
           f"t {fmt(r['converge'])} {fmt(r['converge_coef'])} | q {r['qualified']}/{r['blocks']} "
-          f"bf {r['b_frozen']} c {r['c']:.2f} D {r['dnorm']:+.4f}", flush=True)
+          f"bf {r['b_frozen']} far {r['far_blocks']} Bcost {r['b_cost']:.2f} D1 {r['d1']:.3f} "
+          f"c {r['c']:.2f} D {r['dnorm']:+.4f}", flush=True)
 
 
 def main():
@@ -388,6 +453,9 @@ def main():
     parser.add_argument("--gears", choices=("reset", "proposed"), default="proposed")
     parser.add_argument("--gear-json", help="gear set overriding the proposed one")
     parser.add_argument("--json", help="write every result here")
+    parser.add_argument("--jobs", type=int, default=2, help="cases run at once")
+    parser.add_argument("--single-b", action="store_true",
+                        help="drive B from the lag estimate alone (the RTL today)")
     parser.add_argument("--model", default=os.path.join(ROOT, "dv", "model", "chg_model.c"),
                         help="model source to link")
     args = parser.parse_args()
@@ -403,14 +471,35 @@ def main():
     results = []
     passed = failed = 0
     prefixes = [p for p in args.only.split(",") if p]
-    for spec in gate_cases():
-        if prefixes and not any(spec["name"].startswith(p) for p in prefixes):
-            continue
-        result = run_case(spec, args, driver, gears)
+    specs = [spec for spec in gate_cases()
+             if not prefixes or any(spec["name"].startswith(p) for p in prefixes)]
+    # cases of 2^24 samples or more need several GB each and run one at a time
+    heavy = lambda spec: spec.get("words", args.words) * BUILDS[spec["build"]][0] >= 1 << 24
+    # B freezes in every block only where the fit itself cannot place B
+    threshold = 2.0 ** -PROPOSED["bfreeze_shift"]
+    for lanes in (4, 8, 16):
+        worst, where = freeze_conditioning(lanes, threshold)
+        ok = worst < threshold
+        print(f"B freeze check, {lanes} lanes: largest D1 where every lag freezes {worst:.4f} "
+              f"(noise {where}), threshold {threshold:.4f}: {'pass' if ok else 'FAIL'}", flush=True)
+        passed += ok
+        failed += not ok
+
+    done = {}
+    for workers, group in ((args.jobs, [s for s in specs if not heavy(s)]),
+                           (1, [s for s in specs if heavy(s)])):
+        with concurrent.futures.ProcessPoolExecutor(max_workers=workers) as pool:
+            runs = [pool.submit(run_case, spec, args, driver, gears) for spec in group]
+            for spec, run in zip(group, runs):
+                done[spec["name"]] = run.result()
+                print(f"  ran {spec['name']} in {done[spec['name']]['seconds']} s", flush=True)
+    for spec in specs:
+        result = done[spec["name"]]
         result["expect"] = spec.get("expect")
         print_row(result)
         result["failed"] = verdicts(result)
-        print("    " + ("pass" if not result["failed"] else "FAIL: " + "; ".join(result["failed"])))
+        print("    " + ("pass" if not result["failed"]
+                        else "FAIL: " + "; ".join(result["failed"])))
         passed += not result["failed"]
         failed += bool(result["failed"])
         if "b_track" in result:

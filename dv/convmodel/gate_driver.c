@@ -119,6 +119,7 @@ struct options {
   long        tail;
   int         enable;
   int         errors;
+  int         far;
   int         writes;
   unsigned    write_addr[MAX_WRITES];
   unsigned    write_data[MAX_WRITES];
@@ -136,7 +137,7 @@ struct block_report {
 static void usage(void)
 {
   fprintf(stderr,
-          "usage: gate_driver LANES WIDTH COEF_W LANE_FILE [-w ADDR=DATA]... [-e] [-x]\n"
+          "usage: gate_driver LANES WIDTH COEF_W LANE_FILE [-w ADDR=DATA]... [-e] [-x] [-f]\n"
           "                   [-n CLOCKS] [-o OUTPUT_FILE] [-t TAIL_WORDS]\n");
   exit(2);
 }
@@ -152,6 +153,8 @@ static void parse(int argc, char **argv, struct options *opt)
       opt->enable = 1;
     } else if (!strcmp(argv[i], "-x")) {
       opt->errors = 1;
+    } else if (!strcmp(argv[i], "-f")) {
+      opt->far = 1;
     } else if (!strcmp(argv[i], "-w") && i + 1 < argc && opt->writes < MAX_WRITES) {
       char *eq = strchr(argv[++i], '=');
 
@@ -213,42 +216,18 @@ static void snapshot_figures(void *model, int lanes, double *c, double *d_norm)
   *d_norm = (pw * cross - 2.0 * (lanes - 1) * lg * pr) / ((lanes - 1) * pw * pw);
 }
 
-/* Errors of the snapshot as the error former forms them, for the noise and
- * sensitivity figures of the step analysis. */
-static void print_errors(void *model, int lanes, int width, int coef_w)
+/* Errors of the last decided block, for the direction check and the noise
+ * figures of the step analysis. */
+static void print_errors(void *model, int lanes)
 {
-  long long mean[CHG_MODEL_MAX_LANES], power[CHG_MODEL_MAX_LANES];
-  long long pair[CHG_MODEL_MAX_LANES], lag[CHG_MODEL_MAX_LANES], alt[CHG_MODEL_MAX_LANES];
-  long long metric;
-  int       k_active[CHG_MODEL_MAX_LANES];
-  int       e_k[CHG_MODEL_MAX_LANES], e_g[CHG_MODEL_MAX_LANES];
-  int       e_s[CHG_MODEL_MAX_LANES], e_b[CHG_MODEL_MAX_LANES];
-  int       lane;
+  static const char names[] = "KGSB";
+  int field, lane;
 
-  for (lane = 0; lane < lanes; lane++) {
-    mean[lane]     = chg_model_snap(model, 0, lane);
-    power[lane]    = chg_model_snap(model, 1, lane);
-    pair[lane]     = chg_model_snap(model, 2, lane);
-    lag[lane]      = chg_model_snap(model, 3, lane);
-    alt[lane]      = chg_model_snap(model, 4, lane);
-    k_active[lane] = chg_model_bank(model, 0, lane, 0);
+  for (field = 0; field < 4; field++) {
+    printf(" E%c", names[field]);
+    for (lane = 0; lane < lanes; lane++)
+      printf(" %d", chg_model_error(model, field, lane));
   }
-  chg_ref_error(lanes, width, coef_w, (int)chg_model_snap(model, 11, 0), 1, 0, 0,
-                mean, power, pair, lag, alt, chg_model_snap(model, 5, 0),
-                chg_model_snap(model, 6, 0), k_active, 4, 6, 4, 2, 6, 16,
-                e_k, e_g, e_s, e_b, &metric);
-  printf(" EK");
-  for (lane = 0; lane < lanes; lane++)
-    printf(" %d", e_k[lane]);
-  printf(" EG");
-  for (lane = 0; lane < lanes; lane++)
-    printf(" %d", e_g[lane]);
-  printf(" ES");
-  for (lane = 0; lane < lanes; lane++)
-    printf(" %d", e_s[lane]);
-  printf(" EB");
-  for (lane = 0; lane < lanes; lane++)
-    printf(" %d", e_b[lane]);
 }
 
 /* ============================================================================
@@ -293,6 +272,7 @@ int main(int argc, char **argv)
     fprintf(stderr, "build %d/%d/%d not supported by the model\n", lanes, width, coef_w);
     return 2;
   }
+  chg_model_option(model, CHG_MODEL_OPT_FAR, opt.far);
 
   /* reset, then two edges through the synchronizer */
   memset(data, 0, sizeof data);
@@ -392,7 +372,7 @@ int main(int argc, char **argv)
           printf(" %d", chg_model_bank(model, 1, lane, field));
       }
       if (opt.errors)
-        print_errors(model, lanes, width, coef_w);
+        print_errors(model, lanes);
       printf("\n");
       report.pending = 0;
       block++;
