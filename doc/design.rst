@@ -179,6 +179,8 @@ power[m]        y[m]^2                                     2W + 23        unsign
 pair[m]         y[m]*y[m+1], for m = LANES-1 y[m]*y'[0]    2W + 24        signed
 lag[m]          y[m]*y'[m]                                 2W + 24        signed
 alt[m]          y[m] on even window words, -y[m] on odd    W + 25         signed
+far[m]          y[m]*y[m+d], lane m+d-LANES of word k+1    2W + 24        signed
+                when m+d >= LANES
 cross_minus     sum over m = 0..LANES-2 of y[m+1]*y'[m]    2W + 24 + LB   signed
 cross_plus      sum over m = 0..LANES-2 of y[m]*y'[m+1]    2W + 24 + LB   signed
 ==============  =========================================  =============  ======
@@ -186,6 +188,11 @@ cross_plus      sum over m = 0..LANES-2 of y[m]*y'[m+1]    2W + 24 + LB   signed
 The window's first word is even (index 0). cross_minus and cross_plus are
 products at full-rate lags LANES-1 and LANES+1, summed over LANES-1 lane
 positions. With two lanes they each have one term.
+
+far[m] is the product at the full-rate lag d, which is fixed for a window and
+steps through 2, 3 and 4 on successive windows (after 4 comes 2). The lag
+moves on when the snapshot is taken, and the first window after reset uses
+d = 2. With two lanes d stays at 2, where far[m] equals lag[m].
 
 The engine also keeps three block values:
 
@@ -204,7 +211,7 @@ The multiply and the accumulate are separate pipeline stages. Once the last
 product of a window has been accumulated, on the next clock every
 accumulator is copied to the snapshot and cleared, and ``snap_valid`` pulses.
 The snapshot also records the block's enable and n as sampled at its block
-start. It stays unchanged until the next window ends. Let T be the cycle in
+start, and the lag d of far[m]. It stays unchanged until the next window ends. Let T be the cycle in
 which the last window word is on the stream output. The word after it is
 there in T+1, the products of the last word are registered at the end of
 T+1 and accumulated at the end of T+2, and the snapshot is loaded at the end
@@ -287,6 +294,62 @@ normalization to keep nX within the error range. When P <= 0 the block is frozen
 D, b_freeze, d_negative and the errors e_g, e_s and e_b of pass 2 are all
 zero.
 
+5.3.1 Second B estimate
+^^^^^^^^^^^^^^^^^^^^^^^
+
+D is a difference of correlations near lag LANES and vanishes on ordinary
+noise bands (flat noise from 0 to 0.373 or 0 to 0.115 of the full rate at
+eight lanes). B is then observed through far[m] at lag d, with the
+sensitivity
+
+.. code-block:: text
+
+   D_far = P * (R(d-1) + R(d+1)) - 2 * R(1) * R(d)
+
+where R(j) is the all-lane correlation at lag j. R(1) is A_pair and R(d) the
+lane average of far[m]. The other lag of the pair, R(d-1) or R(d+1), was
+measured by an earlier window, because d steps through 2, 3 and 4. The error
+former holds the lane-averaged far sum of the last qualified block of each
+lag, H[j] for j = 2, 3 and 4, with its block length n_j and a valid flag. The
+held values are cleared at reset.
+
+.. code-block:: text
+
+   zr[m]  = far[m] - ((mu[m] * mu[m+d]) << (n - 2*MF))
+   A_far  = (sum of zr[m]) >>> LB
+   nZ     = norm(A_far)
+   f(0) = nP    f(1) = nR    f(d) = nZ
+   f(j) = norm(H[j] >>> (n_j - n))           for j = d - 1 or d + 1, j >= 2
+
+   D_far  = nP * (f(d-1) + f(d+1)) - 2 * nR * nZ
+
+D_far is formed when LANES > 2, d is 2 or 3 and the held figures it needs are
+valid. The far estimate is selected when (LANES - 1) * abs(D_far) > abs(D).
+When it is selected, b_freeze = (LANES - 1) * abs(D_far) < (((LANES - 1) *
+nP * nP) >> BFREEZE_SHIFT) and d_negative = D_far < 0. Otherwise both follow
+D as above. At the end of a qualified block A_far is written to H[d] with
+n_d = n.
+
+The selection leaves B frozen only where both sensitivities are small. The
+least-squares fit of the lane filter is then poorly conditioned as well,
+because its B column differs from the G column only through the second
+derivative of the input. This holds for single tones, DC and inputs whose
+spectrum is concentrated near DC, fs/4 or fs/2. The threshold is
+2^-BFREEZE_SHIFT of (LANES - 1) * nP^2, 1/64 at reset.
+
+The C model forms the second estimate under a model option, which ``make
+gate`` sets. The RTL accumulates far[m] and shows it in the statistics
+window, but its error former still drives B from D alone (section 10).
+
+The lag steps through three values because every fixed lag misses some
+inputs. Lag 2 has no sensitivity on bands symmetric about fs/4 (0.15 to 0.35
+of the full rate), where all odd-lag correlations are zero. The sum
+zr[m] + zr[m-d] in pass 2 weights the neighbors m - d and m + d with half the
+weight of lane m, so a lane pattern with cos(d * theta) = -1 is not observed
+(theta = pi/2 for d = 2, the pattern +1, +1, -1, -1 at eight lanes, and
+theta = pi for d = 3). Lag 4 blocks supply H[4] for the lag 3 estimate and
+use D alone.
+
 5.4 Qualifier
 -------------
 
@@ -318,8 +381,9 @@ each lane then sees a DC (even multiples) or an alternating sequence (odd
 multiples) on top of its noise, which the lag test cannot separate. The
 leading-one comparison places the coherent threshold within a factor of four.
 
-The verdict (qualified, reasons, b_freeze, d_negative) is issued once per
-block, before the first error of pass 2.
+The verdict (qualified, reasons, b_freeze, d_negative, b_far) is issued
+once per block, before the first error of pass 2. b_far is set when the far
+estimate is selected.
 
 5.5 Pass 2
 ----------
@@ -342,6 +406,20 @@ outweighs the skew term. e_s removes it by cross-multiplication with the
 power difference of the neighbors, in the same way as e_b removes the gain
 part of the lag product. With two lanes both neighbors are one lane and h is
 zero.
+
+When the far estimate is selected, e_b is formed from far[m] instead.
+
+.. code-block:: text
+
+   v   = norm(zr[m] + zr[m-d] - 2 * A_far)
+   u   = norm(2 * pw[m] + pw[m+d] + pw[m-d] - 4 * P)
+   e_b = sat(trunc(nP * v - ((nZ * u) >>> 1), EF))
+
+zr[m] + zr[m-d] holds the products of lane m with both lanes at distance d,
+so the skew of lane m cancels. Its gain part, R(d) times the gains of lane m
+(twice) and of lanes m - d and m + d, is removed with the same combination of
+lane powers. The remaining sensitivity to B is D_far times 2*B[m] + B[m-d] +
+B[m+d]. With four lanes m - 2 and m + 2 are one lane.
 
 The errors are streamed whether or not the block qualified, with ``last``
 set on lane LANES-1.
