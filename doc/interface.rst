@@ -158,7 +158,7 @@ Address    Name             Access  Contents
 0x0C0      CLAMP            RW      staged clamps, 8 words
 0x0E0      CLAMP_FORCE      RO      clamps in force, 8 words
 0x100      STAT_GLOBAL      RO      snapshot block values, 7 words
-0x400      STAT_LANE        RO      snapshot lane values, 10 words per lane
+0x400      STAT_LANE        RO      snapshot lane values, 12 words per lane
 0x800      BANK_ACTIVE      RO      active bank, 4 words per lane
 0x900      BANK_SHADOW      RW      shadow bank, 4 words per lane
 0xA00      BANK_GOOD        RO      last-good bank, 4 words per lane
@@ -358,12 +358,13 @@ Address  Name              Contents
 0x110    CLIP_COUNT        window words with an input overrange bit
 0x114    SAT_COUNT         window words with a saturated lane
 0x118    SNAP_INFO         bit 0 aborted, bit 1 enabled, 12:8 n,
-                           bit 16 a snapshot has been taken since reset
+                           bit 16 a snapshot has been taken since reset,
+                           26:24 lag d of far
 =======  ================  ==================================================
 
 Lane m's values start at 0x400 + 0x40*m. The offsets below each hold the low
 and high word of one statistic. The high word of ``power`` is zero-extended
-and the others are sign-extended. Offsets 0x28 to 0x3C are not mapped.
+and the others are sign-extended. Offsets 0x30 to 0x3C are not mapped.
 
 =======  ==========
 Offset   Statistic
@@ -373,6 +374,7 @@ Offset   Statistic
 0x10     pair
 0x18     lag
 0x20     alt
+0x28     far
 =======  ==========
 
 A read of any low word also copies the high word of the same statistic into a

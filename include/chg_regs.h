@@ -205,6 +205,8 @@
 #define CHG_SNAP_INFO_LOG2_SHIFT    8
 #define CHG_SNAP_INFO_LOG2_MASK     0x00001F00u
 #define CHG_SNAP_INFO_TAKEN         0x00010000u
+#define CHG_SNAP_INFO_FAR_LAG_SHIFT 24
+#define CHG_SNAP_INFO_FAR_LAG_MASK  0x07000000u
 
 /* per-lane statistics, each a low and a high word */
 #define CHG_STAT_MEAN               0u
@@ -212,7 +214,8 @@
 #define CHG_STAT_PAIR               2u
 #define CHG_STAT_LAG                3u
 #define CHG_STAT_ALT                4u
-#define CHG_NUM_LANE_STATS          5u
+#define CHG_STAT_FAR                5u
+#define CHG_NUM_LANE_STATS          6u
 
 #define CHG_STAT_LANE_STRIDE        0x40u
 #define CHG_STAT_LANE_LO(lane, stat) \

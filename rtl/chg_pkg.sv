@@ -50,6 +50,9 @@ package chg_pkg;
   localparam int NUM_CAUSES     = 9;
   localparam int SNAP_DELAY     = 4;
   localparam int SEQ_EXTRA      = 32;
+  localparam int FAR_LAG_MIN    = 2;
+  localparam int FAR_LAG_MAX    = 4;
+  localparam int FAR_LAG_W      = 3;
 
   // coefficient fields, in bank order
   localparam int FIELD_K = 0;

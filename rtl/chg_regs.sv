@@ -85,7 +85,7 @@ module chg_regs #(
   localparam int GEAR_WORDS = 7;
   localparam int CLAMP_WORDS = 2 * NUM_FIELDS;
   localparam int STAT_GLOBAL_WORDS = 7;
-  localparam int STAT_LANE_WORDS = 10;
+  localparam int STAT_LANE_WORDS = 12;
 
   // CONFIG
   localparam int CONFIG_LANES_LSB = 0;
@@ -143,10 +143,12 @@ module chg_regs #(
   localparam int STAT_PAIR = 2;
   localparam int STAT_LAG = 3;
   localparam int STAT_ALT = 4;
+  localparam int STAT_FAR = 5;
   localparam int INFO_ABORTED = 0;
   localparam int INFO_ENABLED = 1;
   localparam int INFO_BLOCK_LOG2_LSB = 8;
   localparam int INFO_TAKEN = 16;
+  localparam int INFO_FAR_LAG_LSB = 24;
 
   localparam logic signed [COEF_W-1:0] COEF_MIN = {1'b1, {(COEF_W - 1) {1'b0}}};
   localparam logic signed [COEF_W-1:0] COEF_MAX = {1'b0, {(COEF_W - 1) {1'b1}}};
@@ -518,6 +520,7 @@ module chg_regs #(
         WORD_W'(STAT_PAIR):  stat_wide = WIDE_W'($signed(snap.pair[decode_q.lane]));
         WORD_W'(STAT_LAG):   stat_wide = WIDE_W'($signed(snap.lag[decode_q.lane]));
         WORD_W'(STAT_ALT):   stat_wide = WIDE_W'($signed(snap.alt[decode_q.lane]));
+        WORD_W'(STAT_FAR):   stat_wide = WIDE_W'($signed(snap.far_sum[decode_q.lane]));
         default:             stat_wide = '0;
       endcase
     end else if (decode_q.sel == SEL_STAT_GLOBAL && decode_q.word < WORD_W'(STAT_CLIP_COUNT)) begin
@@ -611,6 +614,7 @@ module chg_regs #(
     snap_info_word[INFO_ENABLED] = snap.info.enabled;
     snap_info_word[INFO_BLOCK_LOG2_LSB+:SHIFT_W] = snap.info.block_log2;
     snap_info_word[INFO_TAKEN] = snap_taken_q || snap_valid;
+    snap_info_word[INFO_FAR_LAG_LSB+:FAR_LAG_W] = snap.far_lag;
 
     if (stat_high) begin
       stat_word = hold_q;

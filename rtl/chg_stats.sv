@@ -87,6 +87,7 @@ module chg_stats #(
   product_t term_power [      LANES];
   product_t term_pair  [      LANES];
   product_t term_lag   [      LANES];
+  product_t term_far   [      LANES];
   product_t term_minus [CROSS_TERMS];
   product_t term_plus  [CROSS_TERMS];
   logic     term_acc;
@@ -104,6 +105,34 @@ module chg_stats #(
     pair_right[LANES-1] = next_y[0];
   end
 
+  // far lag, stepped at each snapshot
+  logic                 window_done;
+  logic [FAR_LAG_W-1:0] far_lag;
+  sample_t              far_right[LANES];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      far_lag <= FAR_LAG_W'(FAR_LAG_MIN);
+    end else if (window_done && LANES > 2) begin
+      far_lag <= (far_lag == FAR_LAG_W'(FAR_LAG_MAX)) ? FAR_LAG_W'(FAR_LAG_MIN) : far_lag + 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      far_right[lane] = '0;
+      for (int lag = FAR_LAG_MIN; lag <= FAR_LAG_MAX; lag++) begin
+        if (far_lag == FAR_LAG_W'(lag)) begin
+          if (lane + lag < LANES) begin
+            far_right[lane] = prev_y[(lane+lag)%LANES];
+          end else if (lane + lag < 2 * LANES) begin
+            far_right[lane] = next_y[(lane+lag)%LANES];
+          end
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
       term_y[lane]     <= prev_y[lane];
@@ -111,6 +140,7 @@ module chg_stats #(
       term_power[lane] <= prev_y[lane] * prev_y[lane];
       term_pair[lane]  <= prev_y[lane] * pair_right[lane];
       term_lag[lane]   <= prev_y[lane] * next_y[lane];
+      term_far[lane]   <= prev_y[lane] * far_right[lane];
     end
     for (int lane = 0; lane < CROSS_TERMS; lane++) begin
       term_minus[lane] <= prev_y[lane+1] * next_y[lane];
@@ -148,6 +178,7 @@ module chg_stats #(
   power_term_t                                 power_term      [      LANES];
   pair_term_t                                  pair_term       [      LANES];
   pair_term_t                                  lag_term        [      LANES];
+  pair_term_t                                  far_term        [      LANES];
   cross_term_t                                 minus_term      [CROSS_TERMS];
   cross_term_t                                 plus_term       [CROSS_TERMS];
   logic signed [                   MEAN_W-1:0] mean_sum        [      LANES];
@@ -161,6 +192,9 @@ module chg_stats #(
   logic        [               PAIR_LOW_W-1:0] lag_low         [      LANES];
   logic        [              PAIR_HIGH_W-1:0] lag_high        [      LANES];
   logic                                        lag_carry       [      LANES];
+  logic        [               PAIR_LOW_W-1:0] far_low         [      LANES];
+  logic        [              PAIR_HIGH_W-1:0] far_high        [      LANES];
+  logic                                        far_carry       [      LANES];
   logic        [              CROSS_LOW_W-1:0] minus_low;
   logic        [             CROSS_HIGH_W-1:0] minus_high;
   logic        [            CROSS_CARRY_W-1:0] minus_carry;
@@ -174,7 +208,6 @@ module chg_stats #(
   logic        [                  COUNT_W-1:0] clip_sum;
   logic        [                  COUNT_W-1:0] sat_sum;
   logic                                        aborted;
-  logic                                        window_done;
   blk_info_t                                   window_info;
 
   // terms at accumulator width
@@ -183,6 +216,7 @@ module chg_stats #(
       power_term[lane] = POWER_W'($unsigned(term_power[lane]));
       pair_term[lane]  = PAIR_W'(term_pair[lane]);
       lag_term[lane]   = PAIR_W'(term_lag[lane]);
+      far_term[lane]   = PAIR_W'(term_far[lane]);
     end
     for (int term = 0; term < CROSS_TERMS; term++) begin
       minus_term[term] = CROSS_W'(term_minus[term]);
@@ -220,6 +254,9 @@ module chg_stats #(
         lag_low[lane]     <= '0;
         lag_high[lane]    <= '0;
         lag_carry[lane]   <= 1'b0;
+        far_low[lane]     <= '0;
+        far_high[lane]    <= '0;
+        far_carry[lane]   <= 1'b0;
       end
       minus_low   <= '0;
       minus_high  <= '0;
@@ -243,6 +280,9 @@ module chg_stats #(
         lag_low[lane]     <= '0;
         lag_high[lane]    <= '0;
         lag_carry[lane]   <= 1'b0;
+        far_low[lane]     <= '0;
+        far_high[lane]    <= '0;
+        far_carry[lane]   <= 1'b0;
       end
       minus_low   <= '0;
       minus_high  <= '0;
@@ -269,6 +309,10 @@ module chg_stats #(
             + (PAIR_LOW_W + 1)'(lag_term[lane][PAIR_LOW_W-1:0]);
         lag_high[lane] <= lag_high[lane] + lag_term[lane][PAIR_W-1:PAIR_LOW_W]
             + PAIR_HIGH_W'(lag_carry[lane]);
+        {far_carry[lane], far_low[lane]} <= (PAIR_LOW_W + 1)'(far_low[lane])
+            + (PAIR_LOW_W + 1)'(far_term[lane][PAIR_LOW_W-1:0]);
+        far_high[lane] <= far_high[lane] + far_term[lane][PAIR_W-1:PAIR_LOW_W]
+            + PAIR_HIGH_W'(far_carry[lane]);
       end
       {minus_carry, minus_low} <= minus_low_next;
       {plus_carry, plus_low}   <= plus_low_next;
@@ -302,6 +346,7 @@ module chg_stats #(
   logic [POWER_W-1:0] power_total[LANES];
   logic [PAIR_W-1:0] pair_total[LANES];
   logic [PAIR_W-1:0] lag_total[LANES];
+  logic [PAIR_W-1:0] far_total[LANES];
   logic [CROSS_W-1:0] minus_total;
   logic [CROSS_W-1:0] plus_total;
 
@@ -310,6 +355,7 @@ module chg_stats #(
       power_total[lane] = {power_high[lane] + POWER_HIGH_W'(power_carry[lane]), power_low[lane]};
       pair_total[lane]  = {pair_high[lane] + PAIR_HIGH_W'(pair_carry[lane]), pair_low[lane]};
       lag_total[lane]   = {lag_high[lane] + PAIR_HIGH_W'(lag_carry[lane]), lag_low[lane]};
+      far_total[lane]   = {far_high[lane] + PAIR_HIGH_W'(far_carry[lane]), far_low[lane]};
     end
     minus_total = {minus_high + CROSS_HIGH_W'(minus_carry), minus_low};
     plus_total  = {plus_high + CROSS_HIGH_W'(plus_carry), plus_low};
@@ -328,7 +374,9 @@ module chg_stats #(
           snap.pair[lane]  <= pair_total[lane];
           snap.lag[lane]   <= lag_total[lane];
           snap.alt[lane]   <= alt_sum[lane];
+          snap.far_sum[lane] <= far_total[lane];
         end
+        snap.far_lag     <= far_lag;
         snap.cross_minus <= minus_total;
         snap.cross_plus  <= plus_total;
         snap.clip_count  <= clip_sum;
@@ -389,6 +437,7 @@ module chg_stats #(
     logic signed [CHECK_W-1:0] power_wide;
     logic signed [CHECK_W-1:0] pair_wide;
     logic signed [CHECK_W-1:0] lag_wide;
+    logic signed [CHECK_W-1:0] far_wide;
     logic signed [CHECK_W-1:0] minus_wide;
     logic signed [CHECK_W-1:0] plus_wide;
     check_fit   = 1'b1;
@@ -400,13 +449,15 @@ module chg_stats #(
       power_wide = CHECK_W'(power_total[lane]) + CHECK_W'(term_power[lane]);
       pair_wide  = CHECK_W'($signed(pair_total[lane])) + CHECK_W'(term_pair[lane]);
       lag_wide   = CHECK_W'($signed(lag_total[lane])) + CHECK_W'(term_lag[lane]);
+      far_wide   = CHECK_W'($signed(far_total[lane])) + CHECK_W'(term_far[lane]);
       check_fit &= fits(mean_wide, MEAN_W) && fits(alt_wide, MEAN_W);
       check_fit &= fits(power_wide, POWER_W + 1) && !power_wide[CHECK_W-1];
-      check_fit &= fits(pair_wide, PAIR_W) && fits(lag_wide, PAIR_W);
+      check_fit &= fits(pair_wide, PAIR_W) && fits(lag_wide, PAIR_W) && fits(far_wide, PAIR_W);
       check_clear &= (mean_sum[lane] == '0) && (alt_sum[lane] == '0);
       check_clear &= (power_low[lane] == '0) && (power_high[lane] == '0) && !power_carry[lane];
       check_clear &= (pair_low[lane] == '0) && (pair_high[lane] == '0) && !pair_carry[lane];
       check_clear &= (lag_low[lane] == '0) && (lag_high[lane] == '0) && !lag_carry[lane];
+      check_clear &= (far_low[lane] == '0) && (far_high[lane] == '0) && !far_carry[lane];
     end
     minus_wide = CHECK_W'($signed(minus_total));
     plus_wide  = CHECK_W'($signed(plus_total));
@@ -423,6 +474,7 @@ module chg_stats #(
   logic [POWER_W-1:0] power_check     [LANES];
   logic [ PAIR_W-1:0] pair_check      [LANES];
   logic [ PAIR_W-1:0] lag_check       [LANES];
+  logic [ PAIR_W-1:0] far_check       [LANES];
   logic [CROSS_W-1:0] minus_check;
   logic [CROSS_W-1:0] plus_check;
   logic [CROSS_W-1:0] minus_check_add;
@@ -443,12 +495,14 @@ module chg_stats #(
       power_check <= '{default: '0};
       pair_check  <= '{default: '0};
       lag_check   <= '{default: '0};
+      far_check   <= '{default: '0};
       minus_check <= '0;
       plus_check  <= '0;
     end else if (window_done) begin
       power_check <= '{default: '0};
       pair_check  <= '{default: '0};
       lag_check   <= '{default: '0};
+      far_check   <= '{default: '0};
       minus_check <= '0;
       plus_check  <= '0;
     end else if (term_acc) begin
@@ -456,6 +510,7 @@ module chg_stats #(
         power_check[lane] <= power_check[lane] + power_term[lane];
         pair_check[lane]  <= pair_check[lane] + pair_term[lane];
         lag_check[lane]   <= lag_check[lane] + lag_term[lane];
+        far_check[lane]   <= far_check[lane] + far_term[lane];
       end
       minus_check <= minus_check + minus_check_add;
       plus_check  <= plus_check + plus_check_add;
@@ -467,6 +522,7 @@ module chg_stats #(
     for (int lane = 0; lane < LANES; lane++) begin
       check_split &= (power_total[lane] == power_check[lane]);
       check_split &= (pair_total[lane] == pair_check[lane]) && (lag_total[lane] == lag_check[lane]);
+      check_split &= (far_total[lane] == far_check[lane]);
     end
   end
 

@@ -923,6 +923,7 @@ static long long lane_stat(const struct chg_model *m, unsigned stat, unsigned la
   case CHG_STAT_POWER: return m->snap.power[lane];
   case CHG_STAT_PAIR:  return m->snap.pair[lane];
   case CHG_STAT_LAG:   return m->snap.lag[lane];
+  case CHG_STAT_FAR:   return m->snap.far[lane];
   default:             return m->snap.alt[lane];
   }
 }
@@ -1009,7 +1010,8 @@ static unsigned read_register(struct chg_model *m, struct reg_ref ref)
       return (m->snap.aborted ? CHG_SNAP_INFO_ABORTED : 0u)
            | (m->snap_enabled ? CHG_SNAP_INFO_ENABLED : 0u)
            | m->snap_log2 << CHG_SNAP_INFO_LOG2_SHIFT
-           | (m->snap_taken   ? CHG_SNAP_INFO_TAKEN   : 0u);
+           | (m->snap_taken   ? CHG_SNAP_INFO_TAKEN   : 0u)
+           | (unsigned)m->snap_far_lag << CHG_SNAP_INFO_FAR_LAG_SHIFT;
     }
   case REG_STAT_LANE:
     return read_split(m, lane_stat(m, ref.word / 2u, ref.unit), ref.word);

@@ -527,7 +527,7 @@ static void test_errors(struct bench *b)
   expect_error(b, 0, 0x00Au, 0u, 0u, "unaligned read");
   expect_error(b, 0, CHG_GEAR_ACQ + 0x1Cu, 0u, 0u, "gear hole");
   expect_error(b, 0, CHG_BANK_ADDR(CHG_BANK_ACTIVE, 8, 0), 0u, 0u, "bank lane 8");
-  expect_error(b, 0, CHG_STAT_LANE + 0x28u, 0u, 0u, "lane statistics hole");
+  expect_error(b, 0, CHG_STAT_LANE + 0x30u, 0u, 0u, "lane statistics hole");
   expect_error(b, 1, CHG_ID, 1u, 0xFu, "write to ID");
   expect_error(b, 1, CHG_CTRL, 1u, 0x3u, "partial strobe");
   CHECK(b, reg_read(b, CHG_CTRL) == 0u, "refused CTRL write took effect");

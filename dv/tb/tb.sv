@@ -45,6 +45,8 @@ module tb #(
   localparam int STAT_ABORTED     = 9;
   localparam int STAT_ENABLED     = 10;
   localparam int STAT_BLOCK_LOG2  = 11;
+  localparam int STAT_FAR         = 12;
+  localparam int STAT_FAR_LAG     = 13;
 
   // STATUS bits
   localparam int STATUS_ENGINE_OWNS    = 0;
@@ -422,6 +424,8 @@ module tb #(
       check_snap_stat(STAT_LAG, m, $sformatf("snapshot lag lane %0d", m), value);
       value = $signed(snap.alt[m]);
       check_snap_stat(STAT_ALT, m, $sformatf("snapshot alt lane %0d", m), value);
+      value = $signed(snap.far_sum[m]);
+      check_snap_stat(STAT_FAR, m, $sformatf("snapshot far lane %0d", m), value);
     end
     value = $signed(snap.cross_minus);
     check_snap_stat(STAT_CROSS_MINUS, 0, "snapshot cross_minus", value);
@@ -437,6 +441,8 @@ module tb #(
     check_snap_stat(STAT_ENABLED, 0, "snapshot enabled", value);
     value = {1'b0, snap.info.block_log2};
     check_snap_stat(STAT_BLOCK_LOG2, 0, "snapshot block_log2", value);
+    value = {1'b0, snap.far_lag};
+    check_snap_stat(STAT_FAR_LAG, 0, "snapshot far lag", value);
   endfunction
 
   function automatic void check_blocks();

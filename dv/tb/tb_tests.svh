@@ -869,7 +869,7 @@
     end
     for (int i = 0; i < 7; i++) add_image(image, ADDR_STAT_GLOBAL + 12'(4 * i), 32'h0);
     for (int m = 0; m < L; m++) begin
-      for (int i = 0; i < 10; i++) add_image(image, ADDR_STAT_LANE + 12'(64 * m + 4 * i), 32'h0);
+      for (int i = 0; i < 12; i++) add_image(image, ADDR_STAT_LANE + 12'(64 * m + 4 * i), 32'h0);
       for (int f = 0; f < NUM_FIELDS; f++) begin
         add_image(image, bank_addr(ADDR_BANK_ACTIVE, m, f), 32'h0);
         add_image(image, bank_addr(ADDR_BANK_SHADOW, m, f), 32'h0);
@@ -972,7 +972,7 @@
     for (int i = 0; i < NUM_COUNTERS; i++) add_image(image, ADDR_COUNTERS + 12'(4 * i), '0, '0);
     for (int i = 0; i < 8; i++) add_image(image, ADDR_CLAMP_FORCE + 12'(4 * i), '0, '0);
     for (int i = 0; i < 7; i++) add_image(image, ADDR_STAT_GLOBAL + 12'(4 * i), '0, '0);
-    for (int i = 0; i < 10; i++) begin
+    for (int i = 0; i < 12; i++) begin
       add_image(image, ADDR_STAT_LANE + 12'(64 * $urandom_range(L - 1) + 4 * i), '0, '0);
     end
     for (int f = 0; f < NUM_FIELDS; f++) begin
@@ -993,12 +993,12 @@
     for (int i = 0; i < 6; i++) begin
       unmapped.push_back(12'h120 + 12'(4 * $urandom_range(183)));
       unmapped.push_back(12'hb00 + 12'(4 * $urandom_range(319)));
-      unmapped.push_back(ADDR_STAT_LANE + 12'(64 * $urandom_range(L - 1) + 40 +
-                                              4 * $urandom_range(5)));
+      unmapped.push_back(ADDR_STAT_LANE + 12'(64 * $urandom_range(L - 1) + 48 +
+                                              4 * $urandom_range(3)));
       unmapped.push_back(12'(4 * $urandom_range(1023)) | 12'($urandom_range(1, 3)));
     end
     for (int m = L; m < MAX_LANES; m++) begin
-      unmapped.push_back(ADDR_STAT_LANE + 12'(64 * m + 4 * $urandom_range(9)));
+      unmapped.push_back(ADDR_STAT_LANE + 12'(64 * m + 4 * $urandom_range(11)));
       unmapped.push_back(bank_addr(ADDR_BANK_ACTIVE, m, $urandom_range(3)));
       unmapped.push_back(bank_addr(ADDR_BANK_SHADOW, m, $urandom_range(3)));
       unmapped.push_back(bank_addr(ADDR_BANK_GOOD, m, $urandom_range(3)));
@@ -1082,7 +1082,7 @@
       3:       return ADDR_COUNTERS + 12'(4 * $urandom_range(NUM_COUNTERS - 1));
       4:       return ADDR_CLAMP + 12'(4 * $urandom_range(15));
       5:       return ADDR_STAT_GLOBAL + 12'(4 * $urandom_range(6));
-      6:       return ADDR_STAT_LANE + 12'(64 * $urandom_range(L - 1) + 4 * $urandom_range(9));
+      6:       return ADDR_STAT_LANE + 12'(64 * $urandom_range(L - 1) + 4 * $urandom_range(11));
       default: return bank_addr(ADDR_BANK_ACTIVE + 12'(256 * $urandom_range(2)),
                                 $urandom_range(L - 1), $urandom_range(3));
     endcase
