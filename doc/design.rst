@@ -617,34 +617,76 @@ costs less than 0.1 dB there.
 9.2 Algorithm gate
 ------------------
 
-The C model, which the RTL matches bit for bit, was run in closed loop on the
-converter model (``make gate``): mismatch drawn
+The C model, with the second B estimate of section 5.3.1 switched on, was run
+in closed loop on the converter model (``make gate``). The mismatch is drawn
 within gain +-1%, offset +-0.5% of full scale, skew +-0.3% of the sample
-period and bandwidth +-3%, 2^21 words, reset gears, noise at -16 dBFS rms.
-The spur is measured on the corrected 12-bit output over its last 2^16
-words, against the same datapath run with the least-squares bank. The
-coefficient errors are rms over the lanes, in LSB, after removing each
-field's lane mean, which the engine does not observe.
+period and bandwidth +-3% (seed kestrel), the input is noise at -16 dBFS rms
+or a tone at -1 dBFS, and each run is 2^21 words from reset. The gears are
+the reset gears except the B step bounds, which are Q_MIN 4, Q_MAX 10 and
+Q_INIT 8 in acquisition and 3 in tracking (plus C - 18 in the other builds).
+With the reset bounds B moves by at most 8 LSB per block and cannot cross its
+range. The spur is measured on the corrected output over its last 2^16 words
+against the same datapath run with the least-squares bank. The bandwidth
+cases (bw) draw the same bandwidth mismatch with every other mismatch zero,
+run 3 x 2^20 words, and take the steady state as the median of the last
+quarter.
 
-=================  =====  =====  =====  =====  ======  =========================  ========
-Case               K      G      S      B      Lanes   Spur before/after/optimum  Settled
-=================  =====  =====  =====  =====  ======  =========================  ========
-noise 0.02-0.08    35     469    635    711    8       -25.2 / -56.4 / -57.5      1.02M
-noise 0-0.05       77     105    463    479    8       -25.2 / -56.5 / -56.4      0.35M
-tone 0.0503        23     5      15     0      8       -38.8 / -102.0 / -89.8     1.34M
-noise 0.02-0.08    3      1      17     1737   2       -27.8 / -75.6 / -76.1      1.15M
-tone               20     16     13     0      2       -42.3 / -103.5 / -103.9    1.40M
-noise 0.02-0.08    2458   1793   1250   3947   16      -28.9 / -55.2 / -67.6      0.85M
-tone               14     12     396    0      16      -40.5 / -78.5 / -109.3     0.46M
-=================  =====  =====  =====  =====  ======  =========================  ========
+The columns are defined as follows. B err is the rms distance of B from its
+least-squares value over the lanes, in LSB, after removing the lane mean,
+which the engine does not observe. B cost is the rise of the output spur,
+in dB, when K, G and S are fitted around the engine's final B instead of the
+least-squares B. B far/frozen counts the qualified blocks in which the far
+estimate was selected and in which B was frozen. Settled is the number of
+words after which the spur stays within 1 dB of its steady state.
 
-B is frozen on tones and at two lanes on noise (D below its threshold), as
-section 5.3 intends. The leading-one factor c = P/2^L(P) was swept from 1.04
-to 1.93 on the default build: the loop converges at every level, and the
-residual spur is 1.3 to 2.2 dB above the optimum, rising with the input level
-(section 10 lists the miss). The 16-lane builds use the default gears
-shifted by C - 18 and miss the optimum by 12 to 31 dB. The targets apply to
-the default build only.
+================  =====  ======  ======  ============  ========================  =======  ======
+Case              Lanes  B err   B cost  B far/frozen  Spur after / optimum      Settled  Result
+================  =====  ======  ======  ============  ========================  =======  ======
+flat 0-0.373      2      1973    8.20    0/0           -70.6 / -71.7             1.01M    met
+flat 0-0.115      2      44      0.00    0/0           -73.2 / -73.4             1.01M    met
+flat 0-0.05       2      1743    0.12    0/79          -76.8 / -76.9             0.94M    met
+flat 0.02-0.08    2      1737    0.53    0/79          -75.6 / -76.1             1.09M    met
+flat 0.15-0.35    2      1527    0.00    0/45          -105.8 / -106.4           1.77M    met
+flat 0.40-0.48    2      64      0.00    0/0           -62.2 / -62.2             0.49M    met
+tone 0.0503       2      0       0.00    0/79          -114.8 / -103.9           1.40M    met
+tone 0.4305       2      0       0.00    0/79          -106.3 / -106.1           1.40M    met
+bw 0-0.28         2      1076    2.09    0/0           -64.8 / -69.7             1.09M    missed
+flat 0-0.373      8      618     0.98    52/27         -55.9 / -59.1             0.99M    missed
+flat 0-0.115      8      883     0.08    52/27         -55.4 / -56.0             0.35M    met
+flat 0-0.05       8      219     0.00    22/0          -56.5 / -56.4             0.30M    met
+flat 0.02-0.08    8      827     0.02    12/0          -56.1 / -57.5             0.79M    met
+flat 0.15-0.35    8      722     0.45    37/17         -49.7 / -55.5             0.66M    missed
+flat 0.40-0.48    8      1452    0.07    52/33         -50.0 / -50.4             0.31M    met
+tone 0.0503       8      0       0.00    25/79         -102.0 / -89.8            1.27M    met
+tone 0.4305       8      0       0.00    8/79          -99.9 / -93.7             1.34M    met
+bw 0-0.28         8      817     1.22    62/0          -55.3 / -58.5             0.98M    missed
+bw 0-0.373        8      483     1.20    62/33         -57.0 / -59.7             0.60M    missed
+================  =====  ======  ======  ============  ========================  =======  ======
+
+The result is met when the spur is within 1.5 dB of the optimum and, on
+noise, B is not frozen in more than two thirds of the blocks where the
+input's own B sensitivity D1 = R(0)*(R(0) + R(2)) - 2*R(1)^2 reaches the
+freeze threshold. B is no longer frozen on flat noise from 0 to 0.373 or 0 to
+0.115 of the full rate, and it is frozen on every tone. Every bandwidth case
+settles within 2^21 words. The spur target is missed on the cases marked
+missed (section 10). The engine's B differs from the least-squares B even
+where the spur is met (2 lanes, flat 0 to 0.373): the blind statistics and
+the least-squares fit weight the images inside the signal band differently,
+and the spur counts only those outside it.
+
+The gate also checks the freeze rule analytically. Over every flat band of
+width up to 0.45 of the full rate on which D and D_far of lags 2 and 3 are
+all below the threshold, the largest D1 is 0.0059 at 4 lanes, 0.0091 at 8
+lanes and 0.0069 at 16 lanes, below the threshold of 1/64. B therefore
+freezes in every block only where the least-squares fit cannot place it
+either.
+
+The leading-one factor c = P/2^L(P) was swept from 1.04 to 1.93 on the
+default build (noise 0.02 to 0.08): the loop converges at every level, and
+the residual spur is 0.8 to 1.3 dB above the optimum. The 16-lane builds use
+the default gears shifted by C - 18 and miss the optimum by 3 to 37 dB on
+every case, as before the second B estimate. The targets apply to the
+default build only.
 
 9.3 Targets on the RTL
 ----------------------
@@ -670,14 +712,32 @@ The RTL reproduces the C-model figures of section 9.2 to within 0.1 dB.
 The limitations below were found by the gate and by review. They are also
 listed in the README.
 
-* B is frozen whenever D is small. For flat noise from 0 to 0.373 of the full
-  rate at eight lanes D/((LANES-1)P^2) is 0.0049, B stays at its reset value
-  and the residual spur is about 3 dB above the 3-tap optimum. A statistic
-  at another lag would be needed to observe B there.
+* The second B estimate (section 5.3.1) is in the C model only. The RTL
+  accumulates far[m] and shows it in the statistics window, but its error
+  former drives B from D alone, so on the RTL B is still frozen where D is
+  small (flat noise from 0 to 0.373 or 0 to 0.115 of the full rate at eight
+  lanes), and the sequence length is unchanged.
+* The reset B step bounds (Q_MIN 0, Q_MAX 3, Q_INIT 0 in acquisition, 0 in
+  tracking) move B by at most 8 LSB per block. ``make gate`` uses 4, 10 and
+  8 in acquisition and 3 in tracking (section 9.2), which the reset values
+  do not follow yet. With these bounds the flat 0.02 to 0.08 case at eight
+  lanes rises from 1.1 to 1.4 dB above the optimum.
+* On flat noise from 0 to 0.373 and from 0.15 to 0.35 of the full rate at
+  eight lanes the residual spur is 3.2 and 5.7 dB above the optimum, and on
+  bandwidth mismatch alone 2.7 to 4.8 dB (``make gate``, target 1.5 dB). The
+  errors of S, G and K are as noisy as that of B on these inputs. On flat
+  noise from 0 to 0.373, with the least-squares bank and one field taken from
+  the engine, the spur is -58.0 dBc for S, -60.8 dBc for G, -60.9 dBc for B
+  and -62.5 dBc for K, against -65.5 dBc for the least-squares bank. On
+  bandwidth mismatch alone at eight lanes it is -56.2 dBc for G, -58.6 dBc
+  for B and -59.0 dBc for S, against -74.6 dBc. The signal-to-noise ratio of
+  the far error per block of 2^14 words is estimated at about 0.3 on flat
+  noise from 0 to 0.373, so B comes only to about 600 LSB of its
+  least-squares value within 2^21 words.
+* Where D1 is small but D_far is not (flat noise from 0.40 to 0.48 of the
+  full rate) B is driven in a direction that hardly changes the spur and can
+  wander far from the least-squares value (30,554 LSB rms at 16 lanes).
 * On noise above about -14 dBFS rms the residual spur of the default build
   is 1.7 to 2.2 dB above the optimum, beyond the 1.5 dB target.
-* B moves slowly on noise (its time constant is several thousand blocks in
-  tracking), so convergence of B to its least-squares value has not been
-  shown within 2^21 words.
 * The default gears are tuned for the default build only. The 16-lane builds
   converge but stay well above the optimum.

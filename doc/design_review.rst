@@ -130,9 +130,13 @@ needs an unusual sequence.
      - For flat noise from 0 to 0.373 fs at 8 lanes D is zero, B freezes and
        the residual spur misses the 3-tap optimum by about 5 dB.
      - medium
-     - None yet. A statistic at another lag would be needed; listed as a
-       known issue.
-     - ``make gate`` flat-noise case measures the miss (about 3 dB). Still open and listed as a known issue.
+     - A second B estimate from far[m], the product at lag 2, 3 or 4 taken
+       in turn, selected per block where its sensitivity D_far is the
+       larger (design specification, section 5.3.1). Specified and in the C
+       model, not yet in the RTL.
+     - ``make gate`` cases flat373 and flat115 at 2, 8 and 16 lanes: B is no
+       longer frozen there. The spur target is still missed on flat373 at 8
+       lanes (section 10 of the design specification).
    * - S4
      - Uncommitted software values in the shadow bank go live when
        adaptation is enabled, if updates start from the shadow.
@@ -140,3 +144,56 @@ needs an unusual sequence.
      - Updates start from the active bank and write all four fields of every
        lane; enabling discards uncommitted writes.
      - ``block_edges``: a shadow write on the start edge of the first enabled block is replaced by the update computed from the active bank.
+   * - B1
+     - Cross-lane lag two alone has no sensitivity to B on bands symmetric
+       about fs/4 (noise from 0.15 to 0.35 fs), where every odd-lag
+       correlation is zero, so B would stay frozen there.
+     - medium
+     - The far lag steps through 2, 3 and 4, and lag 3 observes B on such
+       bands.
+     - ``make gate`` case mid at 8 and 16 lanes: the far estimate is
+       selected on the lag 3 blocks.
+   * - B2
+     - The forward and backward products of lane m at lag d weight lanes
+       m - d and m + d with half the weight of lane m, so B patterns with
+       cos(d * theta) = -1 are not observed: +1, +1, -1, -1 at 8 lanes for
+       d = 2, and the alternating pattern for d = 3.
+     - medium
+     - Lags 2 and 3 alternate, so no pattern is missed by both.
+     - ``make gate`` at 8 and 16 lanes on flat373 (both lags selected in
+       turn).
+   * - B3
+     - D_far needs the correlation at lag d - 1 or d + 1, which the window
+       of lag d does not measure.
+     - high
+     - The error former holds the lane-averaged far sum of the last
+       qualified block of each lag with its block length, rescales it by
+       the change of n and forms D_far only when the held values are valid.
+     - ``test_model`` far cases (estimate not formed without H[3], sign of
+       D_far, freeze below the threshold, unused at two lanes).
+   * - B4
+     - The far error is noisy: on flat noise from 0 to 0.373 fs at 8 lanes
+       its per-block signal-to-noise ratio at 2^14 words is estimated at
+       about 0.3, so within 2^21 words B comes only to about 600 LSB of its
+       least-squares value, and the skew error is as noisy.
+     - medium
+     - None yet. Listed as a known issue.
+     - ``make gate`` case flat373-8 measures the miss (3.2 dB above the
+       optimum) and the spur left by each field.
+   * - B5
+     - With the reset B step bounds (at most 8 LSB per block) B cannot cross
+       its range within 2^21 words, so a second estimate alone does not make
+       B converge.
+     - medium
+     - Proposed B step bounds 4, 10, 8 in acquisition and 3 in tracking,
+       used by ``make gate``; the reset values are not changed yet.
+     - ``make gate`` bandwidth cases: within 1 dB of the steady state in
+       0.60M to 1.09M words at 2 and 8 lanes.
+   * - B6
+     - Where the input's own B sensitivity D1 is small but D_far is not
+       (noise from 0.40 to 0.48 fs) B is driven in a direction the spur
+       hardly sees and wanders.
+     - medium
+     - None yet. Listed as a known issue.
+     - ``make gate`` case high-16 (B 30,554 LSB from the least-squares value,
+       spur cost 0.98 dB).

@@ -287,6 +287,13 @@ def run_case(spec, args, driver, gears):
         reset["B"][spec["preset_b"][0]] = spec["preset_b"][1]
 
     # coefficient spurs (no quantization) and output spurs
+    # spur of the least-squares bank with one field taken from the engine
+    field_spur = {}
+    for name in cm.FIELDS:
+        mixed = dict(full)
+        mixed[name] = final[name] - np.mean(final[name]) + np.mean(full[name])
+        field_spur[name] = cm.spur_analytic(case, mixed)["spur_db"]
+
     coef = {"before": cm.spur_analytic(case, reset)["spur_db"],
             "after": cm.spur_analytic(case, final)["spur_db"],
             "optimum": cm.spur_analytic(case, cm.round_bank(full, case.build))["spur_db"]}
@@ -365,7 +372,7 @@ def run_case(spec, args, driver, gears):
                       B=field_error(final, full, "B")),
         "distance": dict({f: field_error(reset, optimum, f) for f in "KGS"},
                          B=field_error(reset, full, "B")),
-        "b_cost": float(b_cost), "d1": fit_sensitivity, "far_blocks": sum(1 for b in qualified
+        "b_cost": float(b_cost), "d1": fit_sensitivity, "field_spur": field_spur, "far_blocks": sum(1 for b in qualified
                                                    if b["verdict"] & VERDICT_B_FAR),
         "coef_spur": coef, "out_spur": {k: v["spur_db"] for k, v in spur_out.items()},
         "out_floor": spur_out["optimum"]["floor_db"],
@@ -505,6 +512,8 @@ def main():
         if "b_track" in result:
             print("    B offset of the preset lane:", result["b_track"],
                   "fraction toward zero %.3f, z %.2f" % result["b_toward"])
+        print("    spur with one engine field in the least-squares bank: "
+              + " ".join(f"{k} {v:.1f}" for k, v in result["field_spur"].items()))
         print(f"    B rule {result['b_rule'][0] - result['b_rule'][1]}/{result['b_rule'][0]}, "
               f"exact words {result['exact_words']}/64, metrics {result['metrics']}")
         results.append(result)
