@@ -704,7 +704,14 @@ noise 0-0.05       0.07 dB below             settled in 0.38M samples    met
 tone               12.3 dB below             settled in 1.44M samples    met
 =================  ========================  ==========================  =======
 
-The RTL reproduces the C-model figures of section 9.2 to within 0.1 dB.
+These runs use D alone and the reset gears, as the RTL implements them. The
+C model run the same way gave the same figures to within 0.1 dB.
+
+A fourth case is specified for ``make targets``: the bandwidth case of
+section 9.2 (bandwidth mismatch alone, noise from 0 to 0.28 of the full rate
+at -16 dBFS rms, 3 x 2^20 words from reset). Its output spur must stay within
+1 dB of its steady state, the median over the last quarter of the blocks,
+from 2^21 words on, and it is compared with the 1.5 dB target.
 
 10. Known limitations
 =====================
