@@ -256,12 +256,16 @@ Bits   Field         Description
 5:0    REASONS       disabled, aborted, low power, clipping, degenerate,
                      coherent (bits 0 to 5)
 6      QUALIFIED     no freeze reason
-7      B_FREEZE      B frozen for small D
-8      D_NEGATIVE    sign of D
+7      B_FREEZE      B frozen for small D (or D_far when B_FAR is set)
+8      D_NEGATIVE    sign of D (or D_far when B_FAR is set)
 9      GOOD          the block was good
 10     REVERT        the block was reverted
 11     VALID         a block has been decided since reset
+12     B_FAR         e_b was formed from far
 =====  ============  ========================================================
+
+B_FAR is set only by the C model with its second B estimate switched on. The
+RTL does not form that estimate yet and reads bit 12 as zero.
 
 5.8 QUAL (0x024), CLIP_LIMIT (0x028) and GUARD (0x02C), RW
 ----------------------------------------------------------
