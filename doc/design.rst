@@ -323,8 +323,9 @@ held values are cleared at reset.
 
    D_far  = nP * (f(d-1) + f(d+1)) - 2 * nR * nZ
 
-D_far is formed when LANES > 2, d is 2 or 3 and the held figures it needs are
-valid. The far estimate is selected when (LANES - 1) * abs(D_far) > abs(D).
+A held sum of a longer block is shifted right, and one of a shorter block is
+shifted left. D_far is formed when LANES > 2, d is 2 or 3 and the held
+figures it needs are valid. The far estimate is selected when (LANES - 1) * abs(D_far) > abs(D).
 When it is selected, b_freeze = (LANES - 1) * abs(D_far) < (((LANES - 1) *
 nP * nP) >> BFREEZE_SHIFT) and d_negative = D_far < 0. Otherwise both follow
 D as above. At the end of a qualified block A_far is written to H[d] with
