@@ -182,6 +182,8 @@ power[m]        y[m]^2                                     2W + 23        unsign
 pair[m]         y[m]*y[m+1], for m = LANES-1 y[m]*y'[0]    2W + 24        signed
 lag[m]          y[m]*y'[m]                                 2W + 24        signed
 alt[m]          y[m] on even window words, -y[m] on odd    W + 25         signed
+far[m]          y[m]*y[m+d], lane m+d-LANES of word k+1    2W + 24        signed
+                when m+d >= LANES
 cross_minus     sum over m = 0..LANES-2 of y[m+1]*y'[m]    2W + 24 + LB   signed
 cross_plus      sum over m = 0..LANES-2 of y[m]*y'[m+1]    2W + 24 + LB   signed
 ==============  =========================================  =============  ======
@@ -189,6 +191,11 @@ cross_plus      sum over m = 0..LANES-2 of y[m]*y'[m+1]    2W + 24 + LB   signed
 The window's first word is even (index 0). cross_minus and cross_plus are
 products at full-rate lags LANES-1 and LANES+1, summed over LANES-1 lane
 positions. With two lanes they each have one term.
+
+far[m] is the product at the full-rate lag d, which is fixed for a window and
+steps through 2, 3 and 4 on successive windows (after 4 comes 2). The lag
+moves on when the snapshot is taken, and the first window after reset uses
+d = 2. With two lanes d stays at 2, where far[m] equals lag[m].
 
 The engine also keeps three block values:
 
@@ -210,8 +217,8 @@ and runs one clock behind the lane accumulators. Once the last group sums of
 a window have been accumulated, on the next clock every accumulator is
 copied to the snapshot and cleared, and ``snap_valid`` pulses.
 The snapshot also records the block's enable and n as sampled at its block
-start. It stays unchanged until the next window ends. Let T be the cycle in
-which the last window word is on the stream output. The word after it is
+start, and the lag d of far[m]. It stays unchanged until the next window
+ends. Let T be the cycle in which the last window word is on the stream output. The word after it is
 there in T+1, the products of the last word are registered at the end of
 T+1, the lane sums and the cross group sums are formed at the end of T+2,
 the cross sums are accumulated at the end of T+3, and the snapshot is loaded
@@ -292,9 +299,67 @@ Pass 1 sums over the lanes and forms the block figures.
 
 D is the sensitivity of the bandwidth error to B, scaled by (LANES - 1) and
 2^(2*EF). X sums LANES - 1 lane positions, so it is scaled down by LB before
-normalization to keep nX within the error range. When P <= 0 the block is frozen for low power, and nP, nL, nR, nX,
-D, b_freeze, d_negative and the errors e_g, e_s and e_b of pass 2 are all
+normalization to keep nX within the error range. When P <= 0 the block is
+frozen for low power, and nP, nL, nR, nX, D, b_freeze, d_negative and the errors e_g, e_s and e_b of pass 2 are all
 zero.
+
+5.3.1 Second B estimate
+^^^^^^^^^^^^^^^^^^^^^^^
+
+D is a difference of correlations near lag LANES and vanishes on ordinary
+noise bands (flat noise from 0 to 0.373 or 0 to 0.115 of the full rate at
+eight lanes). B is then observed through far[m] at lag d, with the
+sensitivity
+
+.. code-block:: text
+
+   D_far = P * (R(d-1) + R(d+1)) - 2 * R(1) * R(d)
+
+where R(j) is the all-lane correlation at lag j. R(1) is A_pair and R(d) the
+lane average of far[m]. The other lag of the pair, R(d-1) or R(d+1), was
+measured by an earlier window, because d steps through 2, 3 and 4. The error
+former holds the lane-averaged far sum of the last qualified block of each
+lag, H[j] for j = 2, 3 and 4, with its block length n_j and a valid flag. The
+held values are cleared at reset.
+
+.. code-block:: text
+
+   zr[m]  = far[m] - ((mu[m] * mu[m+d]) << (n - 2*MF))
+   A_far  = (sum of zr[m]) >>> LB
+   nZ     = norm(A_far)
+   f(0) = nP    f(1) = nR    f(d) = nZ
+   f(j) = norm(H[j] >>> (n_j - n))           for j = d - 1 or d + 1, j >= 2
+
+   D_far  = nP * (f(d-1) + f(d+1)) - 2 * nR * nZ
+
+A held sum of a longer block is shifted right, and one of a shorter block is
+shifted left. D_far is formed when LANES > 2, d is 2 or 3 and the held
+figures it needs are valid. The far estimate is selected when (LANES - 1) * abs(D_far) > abs(D).
+When it is selected, b_freeze = (LANES - 1) * abs(D_far) < (((LANES - 1) *
+nP * nP) >> BFREEZE_SHIFT) and d_negative = D_far < 0. Otherwise both follow
+D as above. At the end of a qualified block A_far is written to H[d] with
+n_d = n.
+
+The selection leaves B frozen only where both sensitivities are small. The
+least-squares fit of the lane filter is then poorly conditioned as well,
+because its B column differs from the G column only through the second
+derivative of the input. This holds for single tones, DC and inputs whose
+spectrum is concentrated near DC, fs/4 or fs/2. The threshold is
+2^-BFREEZE_SHIFT of (LANES - 1) * nP^2, 1/64 at reset.
+
+The C model forms the second estimate under a model option (``gate.py
+--far``), which is off in every RTL comparison. The engine accumulates
+far[m] and shows it in the statistics window, and its error former drives B
+from D alone. Section 9.4 gives the evaluation and the reason.
+
+The lag steps through three values because every fixed lag misses some
+inputs. Lag 2 has no sensitivity on bands symmetric about fs/4 (0.15 to 0.35
+of the full rate), where all odd-lag correlations are zero. The sum
+zr[m] + zr[m-d] in pass 2 weights the neighbors m - d and m + d with half the
+weight of lane m, so a lane pattern with cos(d * theta) = -1 is not observed
+(theta = pi/2 for d = 2, the pattern +1, +1, -1, -1 at eight lanes, and
+theta = pi for d = 3). Lag 4 blocks supply H[4] for the lag 3 estimate and
+use D alone.
 
 5.4 Qualifier
 -------------
@@ -327,8 +392,10 @@ each lane then sees a DC (even multiples) or an alternating sequence (odd
 multiples) on top of its noise, which the lag test cannot separate. The
 leading-one comparison places the coherent threshold within a factor of four.
 
-The verdict (qualified, reasons, b_freeze, d_negative) is issued once per
-block, before the first error of pass 2.
+The verdict (qualified, reasons, b_freeze, d_negative, b_far) is issued
+once per block, before the first error of pass 2. b_far is set when the far
+estimate is selected, which only the C-model option does, so the engine
+reports it as zero.
 
 5.5 Pass 2
 ----------
@@ -351,6 +418,20 @@ outweighs the skew term. e_s removes it by cross-multiplication with the
 power difference of the neighbors, in the same way as e_b removes the gain
 part of the lag product. With two lanes both neighbors are one lane and h is
 zero.
+
+When the far estimate is selected, e_b is formed from far[m] instead.
+
+.. code-block:: text
+
+   v   = norm(zr[m] + zr[m-d] - 2 * A_far)
+   u   = norm(2 * pw[m] + pw[m+d] + pw[m-d] - 4 * P)
+   e_b = sat(trunc(nP * v - ((nZ * u) >>> 1), EF))
+
+zr[m] + zr[m-d] holds the products of lane m with both lanes at distance d,
+so the skew of lane m cancels. Its gain part, R(d) times the gains of lane m
+(twice) and of lanes m - d and m + d, is removed with the same combination of
+lane powers. The remaining sensitivity to B is D_far times 2*B[m] + B[m-d] +
+B[m+d]. With four lanes m - 2 and m + 2 are one lane.
 
 The errors are streamed whether or not the block qualified, with ``last``
 set on lane LANES-1.
@@ -833,16 +914,96 @@ the spread of the measurement: single windows scatter from -41.5 to
 -43.3 dBc about the quantization floor there, and one window after 2^21
 words lies more than 1 dB above their median. Section 10 lists the misses.
 
+9.4 Second B estimate (C-model option)
+--------------------------------------
+
+The second B estimate of section 5.3.1 is evaluated on the C model only. The
+engine does not use it, because its review found a skew term of the
+neighbouring lanes left in the far error, a lane pattern invisible to every
+lag on bands symmetric about fs/4, and held sums that outlive a change of
+input (rows B7 to B9 of the review table). The figures below were taken
+before that review and are kept as the record of the evaluation.
+
+The C model, with the second B estimate of section 5.3.1 switched on
+(``gate.py --far``), was run in closed loop on the converter model. The
+mismatch is drawn
+within gain +-1%, offset +-0.5% of full scale, skew +-0.3% of the sample
+period and bandwidth +-3% (seed kestrel), the input is noise at -16 dBFS rms
+or a tone at -1 dBFS, and each run is 2^21 words from reset. The gears are
+the reset gears except the B step bounds, which are Q_MIN 4, Q_MAX 10 and
+Q_INIT 8 in acquisition and 3 in tracking (plus C - 18 in the other builds).
+With the reset bounds B moves by at most 8 LSB per block and cannot cross its
+range. The spur is measured on the corrected output over its last 2^16 words
+against the same datapath run with the least-squares bank. The bandwidth
+cases (bw) draw the same bandwidth mismatch with every other mismatch zero,
+run 3 x 2^20 words, and take the steady state as the median of the last
+quarter.
+
+The columns are defined as follows. B err is the rms distance of B from its
+least-squares value over the lanes, in LSB, after removing the lane mean,
+which the engine does not observe. B cost is the rise of the output spur,
+in dB, when K, G and S are fitted around the engine's final B instead of the
+least-squares B. B far/frozen counts the qualified blocks in which the far
+estimate was selected and in which B was frozen. Settled is the number of
+words after which the spur stays within 1 dB of its steady state.
+
+================  =====  ======  ======  ============  ========================  =======  ======
+Case              Lanes  B err   B cost  B far/frozen  Spur after / optimum      Settled  Result
+================  =====  ======  ======  ============  ========================  =======  ======
+flat 0-0.373      2      1973    8.20    0/0           -70.6 / -71.7             1.01M    met
+flat 0-0.115      2      44      0.00    0/0           -73.2 / -73.4             1.01M    met
+flat 0-0.05       2      1743    0.12    0/79          -76.8 / -76.9             0.94M    met
+flat 0.02-0.08    2      1737    0.53    0/79          -75.6 / -76.1             1.09M    met
+flat 0.15-0.35    2      1527    0.00    0/45          -105.8 / -106.4           1.77M    met
+flat 0.40-0.48    2      64      0.00    0/0           -62.2 / -62.2             0.49M    met
+tone 0.0503       2      0       0.00    0/79          -114.8 / -103.9           1.40M    met
+tone 0.4305       2      0       0.00    0/79          -106.3 / -106.1           1.40M    met
+bw 0-0.28         2      1076    2.09    0/0           -64.8 / -69.7             1.09M    missed
+flat 0-0.373      8      618     0.98    52/27         -55.9 / -59.1             0.99M    missed
+flat 0-0.115      8      883     0.08    52/27         -55.4 / -56.0             0.35M    met
+flat 0-0.05       8      219     0.00    22/0          -56.5 / -56.4             0.30M    met
+flat 0.02-0.08    8      827     0.02    12/0          -56.1 / -57.5             0.79M    met
+flat 0.15-0.35    8      722     0.45    37/17         -49.7 / -55.5             0.66M    missed
+flat 0.40-0.48    8      1452    0.07    52/33         -50.0 / -50.4             0.31M    met
+tone 0.0503       8      0       0.00    25/79         -102.0 / -89.8            1.27M    met
+tone 0.4305       8      0       0.00    8/79          -99.9 / -93.7             1.34M    met
+bw 0-0.28         8      817     1.22    62/0          -55.3 / -58.5             0.98M    missed
+bw 0-0.373        8      483     1.20    62/33         -57.0 / -59.7             0.60M    missed
+================  =====  ======  ======  ============  ========================  =======  ======
+
+The result is met when the spur is within 1.5 dB of the optimum and, on
+noise, B is not frozen in more than two thirds of the blocks where the
+input's own B sensitivity D1 = R(0)*(R(0) + R(2)) - 2*R(1)^2 reaches the
+freeze threshold. B is no longer frozen on flat noise from 0 to 0.373 or 0 to
+0.115 of the full rate, and it is frozen on every tone. Every bandwidth case
+settles within 2^21 words. The spur target is missed on the cases marked
+missed (section 10). The engine's B differs from the least-squares B even
+where the spur is met (2 lanes, flat 0 to 0.373): the blind statistics and
+the least-squares fit weight the images inside the signal band differently,
+and the spur counts only those outside it.
+
+The gate also checks the freeze rule analytically. Over every flat band of
+width up to 0.45 of the full rate on which D and D_far of lags 2 and 3 are
+all below the threshold, the largest D1 is 0.0059 at 4 lanes, 0.0091 at 8
+lanes and 0.0069 at 16 lanes, below the threshold of 1/64. B therefore
+freezes in every block only where the least-squares fit cannot place it
+either.
+
+
 10. Known limitations
 =====================
 
 The limitations below were found by the gate and by review. They are also
 listed in the README.
 
-* B is frozen whenever D is small. For flat noise from 0 to 0.373 of the full
-  rate at eight lanes D/((LANES-1)P^2) is 0.0049, B stays at its reset value
-  and the residual spur is about 3 dB above the 3-tap optimum. A statistic
-  at another lag would be needed to observe B there.
+* The engine drives B from D alone, so B is frozen whenever D is small. For
+  flat noise from 0 to 0.373 of the full rate at eight lanes
+  D/((LANES-1)P^2) is 0.0049, B stays at its reset value and the residual
+  spur is about 3 dB above the 3-tap optimum. The far statistic of section
+  4.1 is accumulated and readable, but the second B estimate built on it
+  (section 9.4) is a C-model option only, because its review found the
+  faults B7 to B9 of the review table and it did not meet the target on
+  these inputs either.
 * At the top of the input range (-12.2 dBFS rms noise) the residual spur of
   the default build is +1.60 dB against the optimum on the RTL after 2^21
   and 3 x 2^20 words (``make targets``, case e), against the 1.5 dB target.

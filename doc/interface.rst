@@ -158,7 +158,7 @@ Address    Name             Access  Contents
 0x0C0      CLAMP            RW      staged clamps, 8 words
 0x0E0      CLAMP_FORCE      RO      clamps in force, 8 words
 0x100      STAT_GLOBAL      RO      snapshot block values, 7 words
-0x400      STAT_LANE        RO      snapshot lane values, 10 words per lane
+0x400      STAT_LANE        RO      snapshot lane values, 12 words per lane
 0x800      BANK_ACTIVE      RO      active bank, 4 words per lane
 0x900      BANK_SHADOW      RW      shadow bank, 4 words per lane
 0xA00      BANK_GOOD        RO      last-good bank, 4 words per lane
@@ -256,12 +256,16 @@ Bits   Field         Description
 5:0    REASONS       disabled, aborted, low power, clipping, degenerate,
                      coherent (bits 0 to 5)
 6      QUALIFIED     no freeze reason
-7      B_FREEZE      B frozen for small D
-8      D_NEGATIVE    sign of D
+7      B_FREEZE      B frozen for small D (or D_far when B_FAR is set)
+8      D_NEGATIVE    sign of D (or D_far when B_FAR is set)
 9      GOOD          the block was good
 10     REVERT        the block was reverted
 11     VALID         a block has been decided since reset
+12     B_FAR         e_b was formed from far
 =====  ============  ========================================================
+
+B_FAR is set only by the C model with its second B estimate switched on. The
+RTL does not form that estimate yet and reads bit 12 as zero.
 
 5.8 QUAL (0x024), CLIP_LIMIT (0x028) and GUARD (0x02C), RW
 ----------------------------------------------------------
@@ -384,12 +388,13 @@ Address  Name              Contents
 0x110    CLIP_COUNT        window words with an input overrange bit
 0x114    SAT_COUNT         window words with a saturated lane
 0x118    SNAP_INFO         bit 0 aborted, bit 1 enabled, 12:8 n,
-                           bit 16 a snapshot has been taken since reset
+                           bit 16 a snapshot has been taken since reset,
+                           26:24 lag d of far
 =======  ================  ==================================================
 
 Lane m's values start at 0x400 + 0x40*m. The offsets below each hold the low
 and high word of one statistic. The high word of ``power`` is zero-extended
-and the others are sign-extended. Offsets 0x28 to 0x3C are not mapped.
+and the others are sign-extended. Offsets 0x30 to 0x3C are not mapped.
 
 =======  ==========
 Offset   Statistic
@@ -399,6 +404,7 @@ Offset   Statistic
 0x10     pair
 0x18     lag
 0x20     alt
+0x28     far
 =======  ==========
 
 A read of any low word also copies the high word of the same statistic into a

@@ -52,6 +52,9 @@ package chg_pkg;
   localparam int SEQ_EXTRA      = 32;
   localparam int HOLD_EXTRA     = 3;
   localparam int SPAN_W         = 3;
+  localparam int FAR_LAG_MIN    = 2;
+  localparam int FAR_LAG_MAX    = 4;
+  localparam int FAR_LAG_W      = 3;
 
   // coefficient fields, in bank order
   localparam int FIELD_K = 0;
