@@ -65,9 +65,12 @@ module chg_stats_formal (
 
   logic        reset_seen = 1'b0;
   logic [25:0] words;
+  logic [25:0] cross_words;
   logic        adding;
+  logic        cross_adding;
 
   assign adding = u_stats.term_acc && !u_stats.window_done;
+  assign cross_adding = u_stats.node_acc && !u_stats.window_done;
 
   always_ff @(posedge clk) begin
     reset_seen <= reset_seen || !rst_n;
@@ -83,6 +86,17 @@ module chg_stats_formal (
     end
   end
 
+  // cross sums run one stage behind the lane sums
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cross_words <= '0;
+    end else if (u_stats.window_done) begin
+      cross_words <= '0;
+    end else if (u_stats.node_acc) begin
+      cross_words <= cross_words + 1'b1;
+    end
+  end
+
   // ==========================================================================
   // Environment
   // ==========================================================================
@@ -92,6 +106,7 @@ module chg_stats_formal (
   always_comb begin
     e_reset_first : assume (reset_seen || !rst_n);
     e_longest_block : assume (!adding || wide_t'(words) < BOUND_WORDS);
+    e_longest_cross : assume (!cross_adding || wide_t'(cross_words) < BOUND_WORDS);
   end
 
   // ==========================================================================
@@ -114,9 +129,16 @@ module chg_stats_formal (
       bounded &= in_bound(wide_t'($signed({1'b0, u_stats.power_total[lane]})), BOUND_PRODUCT, count);
       bounded &= in_bound(wide_t'($signed(u_stats.pair_total[lane])), BOUND_PRODUCT, count);
       bounded &= in_bound(wide_t'($signed(u_stats.lag_total[lane])), BOUND_PRODUCT, count);
+      bounded &= in_bound(wide_t'($signed(u_stats.far_total[lane])), BOUND_PRODUCT, count);
     end
-    bounded &= in_bound(wide_t'($signed(u_stats.minus_total)), BOUND_CROSS, count);
-    bounded &= in_bound(wide_t'($signed(u_stats.plus_total)), BOUND_CROSS, count);
+    bounded &= (wide_t'(cross_words) <= BOUND_WORDS);
+    bounded &= in_bound(wide_t'($signed(u_stats.minus_total)), BOUND_CROSS, wide_t'(cross_words));
+    bounded &= in_bound(wide_t'($signed(u_stats.plus_total)), BOUND_CROSS, wide_t'(cross_words));
+    // group sums are not reset, and count only once they are accumulated
+    for (int node = 0; node < u_stats.CROSS_NODES; node++) begin
+      bounded &= !u_stats.node_acc || in_bound(wide_t'(u_stats.node_minus[node]), BOUND_CROSS, 1);
+      bounded &= !u_stats.node_acc || in_bound(wide_t'(u_stats.node_plus[node]), BOUND_CROSS, 1);
+    end
     bounded &= (wide_t'(u_stats.clip_sum) <= count) && (wide_t'(u_stats.sat_sum) <= count);
   end
 

@@ -676,6 +676,7 @@ module chg_stats #(
       check_bounded &= in_bound(CHECK_W'($signed({1'b0, power_total[lane]})), BOUND_PRODUCT, words);
       check_bounded &= in_bound(CHECK_W'($signed(pair_total[lane])), BOUND_PRODUCT, words);
       check_bounded &= in_bound(CHECK_W'($signed(lag_total[lane])), BOUND_PRODUCT, words);
+      check_bounded &= in_bound(CHECK_W'($signed(far_total[lane])), BOUND_PRODUCT, words);
     end
     check_bounded &= in_bound(CHECK_W'($signed(minus_total)), BOUND_CROSS, words);
     check_bounded &= in_bound(CHECK_W'($signed(plus_total)), BOUND_CROSS, words);
