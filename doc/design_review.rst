@@ -11,8 +11,12 @@ Design review findings
 ===========
 
 The architecture plan was reviewed for faults in ordinary operation, at
-limits, at errors and mode changes, and against its budgets. A second review
-of the plan worked four further cases. Every finding, its fix and the test or
+limits, at errors and mode changes, and against its budgets (R1 to R13). A
+second review of the plan worked four further cases (S1 to S4). Later changes
+of the architecture were each read by a reviewer who had not written them:
+the magnitude-mode shift and the common-mode hold (S5, S6 and the A rows) and
+the far statistic with its second bandwidth estimate (B1 to B6 found while it
+was designed, B7 to B9 by its review). Every finding, its fix and the test or
 run that covers it are listed below. The severity is high where the fault
 corrupts data or stops calibration, and medium where it degrades a figure or
 needs an unusual sequence.
@@ -130,13 +134,13 @@ needs an unusual sequence.
      - For flat noise from 0 to 0.373 fs at 8 lanes D is zero, B freezes and
        the residual spur misses the 3-tap optimum by about 5 dB.
      - medium
-     - A second B estimate from far[m], the product at lag 2, 3 or 4 taken
-       in turn, selected per block where its sensitivity D_far is the
-       larger (design specification, section 5.3.1). Specified and in the C
-       model, not yet in the RTL.
-     - ``make gate`` cases flat373 and flat115 at 2, 8 and 16 lanes: B is no
-       longer frozen there. The spur target is still missed on flat373 at 8
-       lanes (section 10 of the design specification).
+     - Not fixed. A second B estimate from far[m], the product at lag 2, 3
+       or 4 taken in turn, was designed and evaluated in the C model
+       (design specification, sections 5.3.1 and 9.4), but its review found
+       B7 to B9 and it missed the target on these inputs too, so the engine
+       still drives B from D alone. Listed as a known issue.
+     - ``make gate`` flat-noise cases measure the miss; ``gate.py --far``
+       runs the model option.
    * - S4
      - Uncommitted software values in the shadow bank go live when
        adaptation is enabled, if updates start from the shadow.
