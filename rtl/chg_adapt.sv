@@ -67,7 +67,7 @@ module chg_adapt #(
   // fields that only other units use
   logic unused_fields;
 
-  assign unused_fields = ^{verdict.reasons, decision.good, decision.metric};
+  assign unused_fields = ^{verdict.reasons, decision.metric};
 
   // ==========================================================================
   // Verdict of the block in sequence
@@ -502,25 +502,29 @@ module chg_adapt #(
   logic [LANE_W-1:0]              hold_lane;
   logic [FIELDS-1:0][VALUE_W-1:0] hold_value;
   logic [FIELDS-1:0][COEF_W:0]    change;
+  logic [FIELDS-1:0]              limited;
 
   chg_adapt_hold #(
       .CFG   (CFG),
       .bank_t(bank_t)
   ) u_hold (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .restart     (restart),
-      .change_valid(s4_valid),
-      .change_last (s4_last),
-      .change_write(s4_write),
-      .change      (change),
-      .shadow      (shadow),
-      .hold_valid  (hold_valid),
-      .hold_write  (hold_write),
-      .hold_last   (hold_last),
-      .hold_lane   (hold_lane),
-      .hold_value  (hold_value),
-      .busy        (hold_busy)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .good          (decision.valid && decision.good),
+      .revert        (decision.valid && decision.revert),
+      .commit        (commit_done),
+      .change_valid  (s4_valid),
+      .change_last   (s4_last),
+      .change_write  (s4_write),
+      .change        (change),
+      .change_limited(limited),
+      .shadow        (shadow),
+      .hold_valid    (hold_valid),
+      .hold_write    (hold_write),
+      .hold_last     (hold_last),
+      .hold_lane     (hold_lane),
+      .hold_value    (hold_value),
+      .busy          (hold_busy)
   );
 
   // ==========================================================================
@@ -552,7 +556,9 @@ module chg_adapt #(
         result[field] = coef_t'(clamp_in[field]);
       end
 
-      change[field] = change_t'(result[field]) - change_t'(s4_coef[field]);
+      change[field]  = change_t'(result[field]) - change_t'(s4_coef[field]);
+      limited[field] = !clamp_skip[field]
+          && (clamp_in[field] > clamp_max[field] || clamp_in[field] < clamp_min[field]);
     end
   end
 

@@ -8,11 +8,14 @@ module chg_adapt_hold #(
 ) (
     input  logic                                                clk,
     input  logic                                                rst_n,
-    input  logic                                                restart,
+    input  logic                                                good,
+    input  logic                                                revert,
+    input  logic                                                commit,
     input  logic                                                change_valid,
     input  logic                                                change_last,
     input  logic                                                change_write,
     input  logic [chg_pkg::NUM_FIELDS-1:0][CFG.coef_w:0]        change,
+    input  logic [chg_pkg::NUM_FIELDS-1:0]                      change_limited,
     input  bank_t                                               shadow,
     output logic                                                hold_valid,
     output logic                                                hold_write,
@@ -49,14 +52,18 @@ module chg_adapt_hold #(
   logic    taken_valid;
   logic    taken_last;
   logic    taken_write;
-  change_t taken     [FIELDS];
-  sum_t    change_sum[FIELDS];
+  change_t taken        [FIELDS];
+  logic    taken_limited[FIELDS];
+  sum_t    change_sum   [FIELDS];
+  logic    limited      [FIELDS];
   logic    block_end;
   logic    block_write;
-  sum_t    total     [FIELDS];
-  sum_t    rounded   [FIELDS];
-  corr_t   corr      [FIELDS];
-  carry_t  carry     [FIELDS];
+  sum_t    total        [FIELDS];
+  sum_t    rounded      [FIELDS];
+  corr_t   corr         [FIELDS];
+  carry_t  carry        [FIELDS];
+  carry_t  active_carry [FIELDS];
+  carry_t  good_carry   [FIELDS];
 
   // The changes are registered before the sum, to keep the clamps and the
   // accumulator out of one cycle.
@@ -74,7 +81,8 @@ module chg_adapt_hold #(
 
   always_ff @(posedge clk) begin
     for (int field = 0; field < FIELDS; field++) begin
-      taken[field] <= change[field];
+      taken[field]         <= change[field];
+      taken_limited[field] <= change_limited[field];
     end
   end
 
@@ -84,6 +92,7 @@ module chg_adapt_hold #(
       block_write <= 1'b0;
       for (int field = 0; field < FIELDS; field++) begin
         change_sum[field] <= '0;
+        limited[field]    <= 1'b0;
       end
     end else begin
       block_end <= taken_last;
@@ -93,8 +102,10 @@ module chg_adapt_hold #(
       for (int field = 0; field < FIELDS; field++) begin
         if (block_end) begin
           change_sum[field] <= '0;
+          limited[field]    <= 1'b0;
         end else if (taken_write) begin
           change_sum[field] <= change_sum[field] + sum_t'(taken[field]);
+          limited[field]    <= limited[field] || taken_limited[field];
         end
       end
     end
@@ -109,20 +120,51 @@ module chg_adapt_hold #(
     end
   end
 
+  // A field that a clamp limited in the block is not corrected and keeps its
+  // remainder, since the correction would undo the other lanes' moves.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int field = 0; field < FIELDS; field++) begin
         corr[field]  <= '0;
         carry[field] <= '0;
       end
-    end else if (restart) begin
+    end else if (commit) begin
       for (int field = 0; field < FIELDS; field++) begin
         carry[field] <= '0;
       end
+    end else if (revert) begin
+      for (int field = 0; field < FIELDS; field++) begin
+        carry[field] <= good_carry[field];
+      end
     end else if (block_end && block_write) begin
       for (int field = 0; field < FIELDS; field++) begin
-        corr[field]  <= corr_t'(rounded[field] >>> LB);
-        carry[field] <= carry_t'({1'b0, rounded[field][LB-1:0]}) - carry_t'(LANES / 2);
+        if (limited[field]) begin
+          corr[field] <= '0;
+        end else begin
+          corr[field]  <= corr_t'(rounded[field] >>> LB);
+          carry[field] <= carry_t'({1'b0, rounded[field][LB-1:0]}) - carry_t'(LANES / 2);
+        end
+      end
+    end
+  end
+
+  // remainder of the active bank and of the last-good copy
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int field = 0; field < FIELDS; field++) begin
+        active_carry[field] <= '0;
+        good_carry[field]   <= '0;
+      end
+    end else begin
+      for (int field = 0; field < FIELDS; field++) begin
+        if (block_end) begin
+          active_carry[field] <= carry[field];
+        end
+        if (commit) begin
+          good_carry[field] <= '0;
+        end else if (good) begin
+          good_carry[field] <= active_carry[field];
+        end
       end
     end
   end
@@ -211,8 +253,8 @@ module chg_adapt_hold #(
   else $error("chg_adapt_hold: lane update during the hold pass");
 
   a_restart_quiet :
-  assert property (@(posedge clk) disable iff (check_off) restart |-> !busy)
-  else $error("chg_adapt_hold: restart during the hold pass");
+  assert property (@(posedge clk) disable iff (check_off) (revert || commit || good) |-> !busy)
+  else $error("chg_adapt_hold: decision or commit during the hold pass");
 
   a_pass_length :
   assert property (@(posedge clk) disable iff (check_off)

@@ -337,7 +337,7 @@ void chg_ref_adapt_lane(int coef_w, int magnitude, int b_freeze, int d_negative,
                         const int *clamp_min, const int *clamp_max,
                         const int *q_min, const int *q_max,
                         int up_run, int leak_shift,
-                        int *q, int *last, int *run, int *value)
+                        int *q, int *last, int *run, int *value, int *limited)
 {
   int run_limit = up_run == 0 ? 1 : up_run;
   int field;
@@ -347,6 +347,7 @@ void chg_ref_adapt_lane(int coef_w, int magnitude, int b_freeze, int d_negative,
     int       dir, q_base, q_next, run_next, exponent, smaller, larger;
     long long v;
 
+    limited[field] = 0;
     if (e == 0 || (field == (int)CHG_FIELD_B && b_freeze)) {
       value[field] = active[field];
       continue;
@@ -387,15 +388,18 @@ void chg_ref_adapt_lane(int coef_w, int magnitude, int b_freeze, int d_negative,
     v = (long long)active[field] + dir * (1LL << exponent);
     if (leak_shift != 0)
       v -= sign_of(v) * ((v < 0 ? -v : v) >> leak_shift);
-    value[field] = (int)limit(v, clamp_min[field], clamp_max[field]);
+    value[field]   = (int)limit(v, clamp_min[field], clamp_max[field]);
+    limited[field] = v < clamp_min[field] || v > clamp_max[field];
   }
 }
 
-int chg_ref_hold(int lanes, long long change_sum, int *carry)
+int chg_ref_hold(int lanes, long long change_sum, int limited, int *carry)
 {
   int       lane_bits = 0;
   long long rounded, correction;
 
+  if (limited)
+    return 0;
   while ((1 << lane_bits) < lanes)
     lane_bits++;
   rounded    = change_sum + *carry + lanes / 2;
@@ -512,6 +516,7 @@ struct chg_model {
   int      last[LANES_MAX][FIELDS];
   int      run[LANES_MAX][FIELDS];
   int      carry[FIELDS];
+  int      good_carry[FIELDS];
   int      gear;
   unsigned update_count;
   int      armed;
@@ -1124,6 +1129,8 @@ static void decide(struct chg_model *m, unsigned *causes)
 
   if (qualified) {
     int q_min[FIELDS], q_max[FIELDS];
+    int limited[FIELDS] = { 0, 0, 0, 0 };
+    int active_carry[FIELDS];
     int field;
 
     for (field = 0; field < FIELDS; field++) {
@@ -1133,7 +1140,7 @@ static void decide(struct chg_model *m, unsigned *causes)
 
     /* adaptation */
     for (lane = 0; lane < m->lanes; lane++) {
-      int error[FIELDS];
+      int error[FIELDS], lane_limited[FIELDS];
 
       error[CHG_FIELD_K] = e_k[lane];
       error[CHG_FIELD_G] = e_g[lane];
@@ -1143,17 +1150,21 @@ static void decide(struct chg_model *m, unsigned *causes)
                          (verdict & CHG_VERDICT_D_NEGATIVE) != 0,
                          error, m->active[lane], m->force_min, m->force_max,
                          q_min, q_max, (int)gear->up_run, (int)gear->leak_shift,
-                         m->q[lane], m->last[lane], m->run[lane], m->shadow[lane]);
+                         m->q[lane], m->last[lane], m->run[lane], m->shadow[lane],
+                         lane_limited);
+      for (field = 0; field < FIELDS; field++)
+        limited[field] |= lane_limited[field];
     }
 
-    /* common-mode hold */
+    /* common-mode hold, skipped for a field that a clamp limited */
+    memcpy(active_carry, m->carry, sizeof active_carry);
     for (field = 0; field < FIELDS; field++) {
       long long change_sum = 0;
       int       correction;
 
       for (lane = 0; lane < m->lanes; lane++)
         change_sum += m->shadow[lane][field] - m->active[lane][field];
-      correction = chg_ref_hold(m->lanes, change_sum, &m->carry[field]);
+      correction = chg_ref_hold(m->lanes, change_sum, limited[field], &m->carry[field]);
       for (lane = 0; lane < m->lanes; lane++)
         m->shadow[lane][field] = (int)limit((long long)m->shadow[lane][field] - correction,
                                             m->force_min[field], m->force_max[field]);
@@ -1163,6 +1174,7 @@ static void decide(struct chg_model *m, unsigned *causes)
     if ((unsigned long long)metric <= gear->good_bound) {
       good = 1;
       memcpy(m->good, m->active, sizeof m->good);
+      memcpy(m->good_carry, active_carry, sizeof m->good_carry);
       m->armed   = 1;
       m->bad_run = 0u;
     } else if ((unsigned long long)metric > gear->revert_bound) {
@@ -1178,7 +1190,7 @@ static void decide(struct chg_model *m, unsigned *causes)
       m->armed        = 0;
       m->bad_run      = 0u;
       m->update_count = 0u;
-      memset(m->carry, 0, sizeof m->carry);
+      memcpy(m->carry, m->good_carry, sizeof m->carry);
       if (m->gear)
         *causes |= CHG_IRQ_GEAR_CHANGE;
       enter_gear(m, 0);
@@ -1418,6 +1430,7 @@ static void after_swap(struct chg_model *m, int commit, unsigned *causes)
   m->bad_run      = 0u;
   m->update_count = 0u;
   memset(m->carry, 0, sizeof m->carry);
+  memset(m->good_carry, 0, sizeof m->good_carry);
   enter_gear(m, 0);
 }
 

@@ -61,18 +61,20 @@ int chg_ref_error(int lanes, int width, int coef_w,
  * e_k, e_g, e_s, e_b. q_min and q_max are the bounds of the mode in use (the
  * shift bounds in magnitude mode). The step state q, last and run is updated in place,
  * last being 0 when unknown, else +1 or -1. value receives the new shadow
- * value of every field. */
+ * value of every field, and limited is set where a clamp changed it. */
 void chg_ref_adapt_lane(int coef_w, int magnitude, int b_freeze, int d_negative,
                         const int *error, const int *active,
                         const int *clamp_min, const int *clamp_max,
                         const int *q_min, const int *q_max,
                         int up_run, int leak_shift,
-                        int *q, int *last, int *run, int *value);
+                        int *q, int *last, int *run, int *value, int *limited);
 
 /* Common-mode hold of one field. change_sum is the sum over the lanes of the
  * block's changes (new shadow minus active). Returns the correction that is
- * subtracted from every lane and updates the carried remainder. */
-int chg_ref_hold(int lanes, long long change_sum, int *carry);
+ * subtracted from every lane and updates the carried remainder. A block in
+ * which a clamp limited a lane of the field (limited) returns 0 and keeps the
+ * remainder. */
+int chg_ref_hold(int lanes, long long change_sum, int limited, int *carry);
 
 #ifdef __cplusplus
 }

@@ -313,11 +313,11 @@ static void test_adapt_exponent(struct bench *b)
   int q[4]      = { 20, 20, 20, 20 };
   int last[4]   = { 0, 0, 0, 0 };
   int run[4]    = { 0, 0, 0, 0 };
-  int value[4];
+  int value[4], limited[4];
 
   /* sign mode, q above C - 2 */
   chg_ref_adapt_lane(14, 0, 0, 0, error, active, low, high, q_min, q_max, 3, 0,
-                     q, last, run, value);
+                     q, last, run, value, limited);
   CHECK(b, value[0] == 4096 && value[1] == 0 && q[0] == 20 && last[0] == 1 && last[1] == 0,
         "sign mode step %d q %d", value[0], q[0]);
 
@@ -328,7 +328,7 @@ static void test_adapt_exponent(struct bench *b)
   q[1]     = 5;
   last[0]  = 0;
   chg_ref_adapt_lane(14, 1, 0, 0, error, active, low, high, q_min, q_max, 3, 0,
-                     q, last, run, value);
+                     q, last, run, value, limited);
   CHECK(b, value[0] == 4096 && value[1] == -1, "magnitude steps %d %d", value[0], value[1]);
 
   /* magnitude mode, the error shifted right by q */
@@ -337,7 +337,7 @@ static void test_adapt_exponent(struct bench *b)
   q[0]     = 3;
   last[0]  = 0;
   chg_ref_adapt_lane(14, 1, 0, 0, error, active, low, high, q_min, q_max, 3, 0,
-                     q, last, run, value);
+                     q, last, run, value, limited);
   CHECK(b, value[0] == 32 && q[0] == 3, "magnitude step %d q %d", value[0], q[0]);
 }
 
@@ -352,11 +352,11 @@ static void test_adapt_shift_rule(struct bench *b)
   int q[4]      = { 4, 4, 9, 0 };
   int last[4]   = { 1, 1, 0, 0 };
   int run[4]    = { 0, 0, 0, 0 };
-  int value[4];
+  int value[4], limited[4];
 
   /* K keeps its direction (run of one ends), G reverses, S and B start out of bounds */
   chg_ref_adapt_lane(14, 1, 0, 0, error, active, low, high, q_min, q_max, 1, 0,
-                     q, last, run, value);
+                     q, last, run, value, limited);
   CHECK(b, q[0] == 3 && q[1] == 5 && q[2] == 6 && q[3] == 2,
         "magnitude shifts %d %d %d %d", q[0], q[1], q[2], q[3]);
   CHECK(b, value[0] == 32 && value[1] == -8 && value[2] == -4 && value[3] == -64,
@@ -368,8 +368,17 @@ static void test_adapt_shift_rule(struct bench *b)
   last[0] = 1;
   last[1] = 1;
   chg_ref_adapt_lane(14, 0, 0, 0, error, active, low, high, q_min, q_max, 1, 0,
-                     q, last, run, value);
+                     q, last, run, value, limited);
   CHECK(b, q[0] == 5 && q[1] == 3, "sign q %d %d", q[0], q[1]);
+  CHECK(b, !limited[0] && !limited[1] && !limited[2] && !limited[3], "limited without a clamp");
+
+  /* a clamp reached by K only */
+  high[0]   = 10;
+  active[0] = 8;
+  chg_ref_adapt_lane(14, 0, 0, 0, error, active, low, high, q_min, q_max, 1, 0,
+                     q, last, run, value, limited);
+  CHECK(b, value[0] == 10 && limited[0] && !limited[1], "clamped K %d limited %d %d",
+        value[0], limited[0], limited[1]);
 }
 
 static void test_hold(struct bench *b)
@@ -378,11 +387,13 @@ static void test_hold(struct bench *b)
   long long drift = 0;
   unsigned  state = 12345u;
 
-  CHECK(b, chg_ref_hold(8, 13, &carry) == 2 && carry == -3, "hold +13 carry %d", carry);
+  CHECK(b, chg_ref_hold(8, 13, 0, &carry) == 2 && carry == -3, "hold +13 carry %d", carry);
   carry = 0;
-  CHECK(b, chg_ref_hold(8, -13, &carry) == -2 && carry == 3, "hold -13 carry %d", carry);
+  CHECK(b, chg_ref_hold(8, -13, 0, &carry) == -2 && carry == 3, "hold -13 carry %d", carry);
   carry = -1;
-  CHECK(b, chg_ref_hold(2, 1, &carry) == 0 && carry == 0, "hold two lanes carry %d", carry);
+  CHECK(b, chg_ref_hold(2, 1, 0, &carry) == 0 && carry == 0, "hold two lanes carry %d", carry);
+  carry = 3;
+  CHECK(b, chg_ref_hold(8, 40, 1, &carry) == 0 && carry == 3, "limited hold carry %d", carry);
 
   /* the lane sum never drifts by LANES/2 or more */
   for (lanes = 2; lanes <= 16; lanes *= 2) {
@@ -393,7 +404,7 @@ static void test_hold(struct bench *b)
 
       state  = state * 1103515245u + 12345u;
       change = (long long)(state >> 8) % 200001 - 100000;
-      drift += change - (long long)lanes * chg_ref_hold(lanes, change, &carry);
+      drift += change - (long long)lanes * chg_ref_hold(lanes, change, 0, &carry);
       ok &= drift == carry && 2 * carry >= -lanes && 2 * carry < lanes;
     }
   }

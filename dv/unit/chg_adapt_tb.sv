@@ -26,12 +26,14 @@ module chg_adapt_tb #(
     inout  int q[4],
     inout  int last[4],
     inout  int run[4],
-    output int value[4]
+    output int value[4],
+    output int limited[4]
   );
 
   import "DPI-C" function int chg_ref_hold(
     input  int     lanes,
     input  longint change_sum,
+    input  int     limited,
     inout  int     carry
   );
 
@@ -145,6 +147,9 @@ module chg_adapt_tb #(
   int     step_last[MAX_LANES][4];
   int     step_run[MAX_LANES][4];
   int     hold_carry[4];
+  int     active_carry[4];
+  int     good_carry[4];
+  int     block_limited[4];
 
   // guard
   int     model_armed;
@@ -294,6 +299,8 @@ module chg_adapt_tb #(
     model_armed   = 0;
     model_bad_run = 0;
     hold_carry    = '{default: 0};
+    active_carry  = '{default: 0};
+    good_carry    = '{default: 0};
     expect_head = 0;
     expect_tail = 0;
     in_block = 1'b0;
@@ -333,6 +340,7 @@ module chg_adapt_tb #(
       for (int lane = 0; lane < L; lane++)
         for (int field = 0; field < 4; field++)
           good_value[lane][field] = coef_field(active[lane], field);
+      good_carry = active_carry;
     end else if (block_metric > longint'(gear_cfg[model_gear].revert_bound)) begin
       model_bad_run = model_bad_run < BAD_RUN_MAX ? model_bad_run + 1 : model_bad_run;
     end else begin
@@ -345,7 +353,7 @@ module chg_adapt_tb #(
       model_bad_run = 0;
       model_updates = 0;
       shadow_value  = good_value;
-      hold_carry    = '{default: 0};
+      hold_carry    = good_carry;
       if (model_gear == 1)
         gear_changes++;
       enter_gear(0);
@@ -363,6 +371,7 @@ module chg_adapt_tb #(
     model_bad_run = 0;
     model_updates = 0;
     hold_carry    = '{default: 0};
+    good_carry    = '{default: 0};
     enter_gear(0);
   endfunction
 
@@ -508,7 +517,7 @@ module chg_adapt_tb #(
   // expected shadow write of one lane, from the step state of the reference
   function automatic void predict_lane(int lane);
     int error[4], coef[4], low[4], high[4], q_min[4], q_max[4];
-    int q[4], last[4], run[4], value[4];
+    int q[4], last[4], run[4], value[4], limited[4];
     gear_cfg_t setting = gear_cfg[model_gear];
 
     for (int field = 0; field < 4; field++) begin
@@ -530,8 +539,9 @@ module chg_adapt_tb #(
     end
     chg_ref_adapt_lane(C, int'(magnitude), block_b_freeze, block_d_negative, error, coef,
                        low, high, q_min, q_max, int'(setting.up_run), int'(setting.leak_shift),
-                       q, last, run, value);
+                       q, last, run, value, limited);
     for (int field = 0; field < 4; field++) begin
+      block_limited[field]            |= limited[field];
       step_q[lane][field]              = q[field];
       step_last[lane][field]           = last[field];
       step_run[lane][field]            = run[field];
@@ -544,12 +554,13 @@ module chg_adapt_tb #(
 
   // expected hold pass, after every lane of the block has been predicted
   function automatic void predict_hold();
+    active_carry = hold_carry;
     for (int field = 0; field < 4; field++) begin
       longint change_sum = 0;
       int     correction;
       for (int lane = 0; lane < L; lane++)
         change_sum += longint'(shadow_value[lane][field]) - coef_field(active[lane], field);
-      correction = chg_ref_hold(L, change_sum, hold_carry[field]);
+      correction = chg_ref_hold(L, change_sum, block_limited[field], hold_carry[field]);
       for (int lane = 0; lane < L; lane++) begin
         int     low   = int'(clamp_force[field].min);
         int     high  = int'(clamp_force[field].max);
@@ -594,6 +605,7 @@ module chg_adapt_tb #(
     compute_metric();
     expect_head      = 0;
     expect_tail      = 0;
+    block_limited    = '{default: 0};
     in_block         = 1'b1;
     done_count       = 0;
     last_write_cycle = -1;
@@ -817,13 +829,17 @@ module chg_adapt_tb #(
     return sum;
   endfunction
 
-  // Random errors in the given mode, full clamps, leakage off. Returns the
-  // number of blocks after which the all-lane sum of some field differed from
-  // its value at the commit by LANES/2 or more (a mean beyond 1/2 LSB).
-  task automatic common_mode(input bit mode, output int drifted);
-    longint start[4];
-    loop_settings(3, 0);
-    magnitude = mode;
+  // some field's lane sum LANES/2 or more from its start (a mean beyond 1/2 LSB)
+  function automatic bit sums_moved(longint start[4]);
+    for (int field = 0; field < 4; field++) begin
+      longint offset = field_sum(field) - start[field];
+      if (2 * offset >= L || 2 * offset < -L) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // random bank committed, with its lane sums
+  task automatic commit_random(output longint start[4]);
     for (int lane = 0; lane < L; lane++)
       for (int field = 0; field < 4; field++)
         set_field(active, lane, field, int'($urandom_range(2000)) - 1000);
@@ -831,20 +847,25 @@ module chg_adapt_tb #(
       start[field] = field_sum(field);
     gap(2);
     pulse_commit();
+  endtask
+
+  // Random errors in the given mode, full clamps, leakage off. Returns the
+  // number of blocks after which the all-lane sum of some field differed from
+  // its value at the commit by LANES/2 or more (a mean beyond 1/2 LSB).
+  task automatic common_mode(input bit mode, output int drifted);
+    longint start[4];
+    loop_settings(3, 0);
+    magnitude = mode;
+    commit_random(start);
     drifted = 0;
     for (int index = 0; index < LOOP_RUN; index++) begin
-      bit moved = 1'b0;
       for (int lane = 0; lane < L; lane++)
         for (int field = 0; field < 4; field++)
           block_error[lane][field] = int'($urandom_range(1 << 14)) - (1 << 13);
       gap(3);
       run_block(0);
       land_swap();
-      for (int field = 0; field < 4; field++) begin
-        longint offset = field_sum(field) - start[field];
-        if (2 * offset >= L || 2 * offset < -L) moved = 1'b1;
-      end
-      drifted += moved;
+      drifted += sums_moved(start);
     end
   endtask
 
@@ -892,6 +913,119 @@ module chg_adapt_tb #(
     end
   endtask
 
+  // Magnitude mode set after reset, without a commit. Reset loads the reset
+  // QINIT, which the first update brings within the shift bounds. Neighbouring
+  // lanes take opposite errors, so the hold pass removes nothing.
+  task automatic magnitude_start(output int seen, output int designed);
+    int start_q;
+    loop_settings(3, 0);
+    rst_n = 1'b0;
+    model_reset();
+    repeat (2) tick();
+    rst_n = 1'b1;
+    gap(2);
+    magnitude = 1'b1;
+    gap(2);
+    for (int lane = 0; lane < L; lane++)
+      for (int field = 0; field < 4; field++)
+        block_error[lane][field] = field == FIELD_K ? (lane % 2 == 0 ? 1000 : -1000) : 0;
+    run_block(0);
+    seen     = written[0][FIELD_K] - int'(active[0].k);
+    start_q  = int'(gear_reset(CFG, 1'b0).step[FIELD_K].q_init);
+    if (start_q < int'(LOOP_MAG.shift_min))
+      start_q = int'(LOOP_MAG.shift_min);
+    if (start_q > int'(LOOP_MAG.shift_min) + int'(LOOP_MAG.shift_span))
+      start_q = int'(LOOP_MAG.shift_min) + int'(LOOP_MAG.shift_span);
+    designed = 1 << ($clog2(1000 + 1) - 1 - start_q);
+    land_swap();
+  endtask
+
+  // Two good blocks and one bad block, over and over, with REVERT_COUNT 1.
+  // The last-good bank is taken after one update, so it carries a remainder.
+  // Returns the number of reverts after which the all-lane sum of some field
+  // differed from its value at the commit by LANES/2 or more.
+  task automatic revert_walk(output int walked, output int walk_reverts);
+    longint start[4];
+    int     reverts_before;
+    loop_settings(3, 0);
+    // steps of one LSB, so that the lane sums leave a remainder
+    for (int gear_index = 0; gear_index < 2; gear_index++)
+      for (int field = 0; field < 4; field++)
+        gear_cfg[gear_index].step[field] = '{q_min: 5'd0, q_max: 5'd0, q_init: 5'd0};
+    revert_count = 4'd1;
+    commit_random(start);
+    walked       = 0;
+    walk_reverts = 0;
+    for (int index = 0; index < 3 * LOOP_RUN; index++) begin
+      bit bad = index % 3 == 2;
+      for (int gear_index = 0; gear_index < 2; gear_index++) begin
+        gear_cfg[gear_index].good_bound   = bad ? '0 : '1;
+        gear_cfg[gear_index].revert_bound = bad ? '0 : '1;
+      end
+      for (int lane = 0; lane < L; lane++)
+        for (int field = 0; field < 4; field++)
+          block_error[lane][field] = (int'($urandom_range(1 << 10)) - (1 << 9)) | 1;
+      reverts_before = reverts;
+      gap(3);
+      run_block(0);
+      land_swap();
+      if (reverts == reverts_before) continue;
+      walk_reverts++;
+      walked += sums_moved(start);
+    end
+  endtask
+
+  // G of lane 0 needs 3000 LSB above the others, past a clamp at 2000, with
+  // errors of 24 per LSB of distance. The others then have to move together,
+  // which the errors observe with a gain of 24/LANES, so the blocks to settle
+  // grow with LANES. Returns the blocks until the lanes' residuals lie within
+  // 16 LSB of each other, or the limit if they never do.
+  localparam int CLAMP_TARGET = 3000;
+  localparam int CLAMP_LIMIT  = 2000;
+
+  function automatic int clamp_settle_limit();
+    return 16 * L + 32;
+  endfunction
+
+  task automatic clamped_lane(input bit mode, output int settle);
+    real mean_target = real'(CLAMP_TARGET) / L;
+    loop_settings(3, 0);
+    magnitude = mode;
+    clamp_force[FIELD_G].min = C'(-CLAMP_LIMIT);
+    clamp_force[FIELD_G].max = C'(CLAMP_LIMIT);
+    gap(2);
+    pulse_commit();
+    settle = clamp_settle_limit();
+    for (int index = 0; index < clamp_settle_limit(); index++) begin
+      real average;
+      real low;
+      real high;
+      average = real'(field_sum(FIELD_G)) / L;
+      for (int lane = 0; lane < L; lane++) begin
+        real residual = real'(active[lane].g) - average
+                      - ((lane == 0 ? real'(CLAMP_TARGET) : 0.0) - mean_target);
+        for (int field = 0; field < 4; field++)
+          block_error[lane][field] = field == FIELD_G ? int'(24.0 * residual) : 0;
+      end
+      gap(3);
+      run_block(0);
+      land_swap();
+      average = real'(field_sum(FIELD_G)) / L;
+      low     = 1.0e9;
+      high    = -1.0e9;
+      for (int lane = 0; lane < L; lane++) begin
+        real residual = real'(active[lane].g) - average
+                      - ((lane == 0 ? real'(CLAMP_TARGET) : 0.0) - mean_target);
+        if (residual < low) low = residual;
+        if (residual > high) high = residual;
+      end
+      if (high - low <= 16.0) begin
+        settle = index + 1;
+        break;
+      end
+    end
+  endtask
+
   // ACQ_UPDATES lowered below the update count changes the gear at the next
   // update.
   task automatic lowered_limit(output int tracking_before, output int tracking_after);
@@ -929,6 +1063,7 @@ module chg_adapt_tb #(
     int    drifted_sign, drifted_magnitude;
     real   moved_sign, moved_magnitude, outlier_bound, overshoot_sign, overshoot_magnitude;
     int    findings;
+    int    start_seen, start_designed, walked, walk_reverts, settle_sign, settle_magnitude;
 
     if (!$value$plusargs("seed_name=%s", seed_name))
       seed_name = "default";
@@ -962,6 +1097,10 @@ module chg_adapt_tb #(
     outlier(1'b0, moved_sign, outlier_bound, overshoot_sign);
     outlier(1'b1, moved_magnitude, outlier_bound, overshoot_magnitude);
     lowered_limit(tracking_before, tracking_after);
+    magnitude_start(start_seen, start_designed);
+    revert_walk(walked, walk_reverts);
+    clamped_lane(1'b0, settle_sign);
+    clamped_lane(1'b1, settle_magnitude);
     gap(4);
 
     $display("coverage: %0d blocks, %0d writes, %0d decisions, %0d good, %0d reverts, %0d gear changes",
@@ -974,7 +1113,24 @@ module chg_adapt_tb #(
     $display("outlier: other lanes' mean moved %.2f and %.2f LSB (sign, magnitude), bound %.2f, overshoot %.2f and %.2f",
              moved_sign, moved_magnitude, outlier_bound, overshoot_sign, overshoot_magnitude);
 
+    $display("magnitude start: first K step %0d, expected %0d", start_seen, start_designed);
+    $display("revert walk: %0d of %0d reverts left the lane sum beyond LANES/2", walked, walk_reverts);
+    $display("clamped lane: settled in %0d and %0d blocks (sign, magnitude), limit %0d",
+             settle_sign, settle_magnitude, clamp_settle_limit());
+
     findings = 0;
+    if (start_seen != start_designed) begin
+      $display("ERROR magnitude start: the first step after reset does not start from the reset QINIT");
+      findings++;
+    end
+    if (walk_reverts == 0 || walked != 0) begin
+      $display("ERROR revert walk: the held lane sum moved over reverts");
+      findings++;
+    end
+    if (settle_sign >= clamp_settle_limit() || settle_magnitude >= clamp_settle_limit()) begin
+      $display("ERROR clamped lane: the other lanes did not settle while one lane sat at its clamp");
+      findings++;
+    end
     if (settled_slow != SETTLED) begin
       $display("ERROR R4: the step did not settle at 2^QMIN with UP_RUN 3");
       findings++;
