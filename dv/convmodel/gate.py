@@ -20,6 +20,8 @@ ROOT = os.path.normpath(os.path.join(HERE, "..", ".."))
 
 # register offsets, kept equal to the software header
 CTRL = 0x008
+CTRL_ENABLE = 0x1
+CTRL_MAGNITUDE = 0x2
 QUAL = 0x024
 GUARD = 0x02C
 GEAR_ACQ = 0x040
@@ -212,8 +214,13 @@ def run_case(spec, args, driver, gears):
         lane, value = spec["preset_b"]
         writes.append((BANK_SHADOW + 0x10 * lane + 12, value & 0xFFFFFFFF))
         writes.append((CTRL, 0x100))
-    command = [driver, str(lanes), str(width), str(coef_w), lane_file, "-e", "-x",
+    # magnitude mode is enabled by a CTRL write after the gear writes
+    if args.magnitude:
+        writes.append((CTRL, CTRL_ENABLE | CTRL_MAGNITUDE))
+    command = [driver, str(lanes), str(width), str(coef_w), lane_file, "-x",
                "-n", str(clocks), "-o", out_file, "-t", str(TAIL_WORDS)]
+    if not args.magnitude:
+        command.append("-e")
     for addr, data in writes:
         command += ["-w", f"0x{addr:03x}=0x{data:08x}"]
     run = subprocess.run(command, capture_output=True, text=True, check=True)
@@ -389,6 +396,7 @@ def main():
     parser.add_argument("--gears", choices=("reset", "proposed"), default="proposed")
     parser.add_argument("--gear-json", help="gear set overriding the proposed one")
     parser.add_argument("--json", help="write every result here")
+    parser.add_argument("--magnitude", action="store_true", help="run the engine in magnitude mode")
     parser.add_argument("--model", default=os.path.join(ROOT, "dv", "model", "chg_model.c"),
                         help="model source to link")
     args = parser.parse_args()
