@@ -444,7 +444,19 @@ becomes unknown. The next block start takes the tracking gear's BLOCK_LOG2.
 At reset, at a revert and when a commit lands, the engine returns to
 acquisition, clears the update count, sets every q to the acquisition QINIT
 (SHIFT_MIN in magnitude mode) and marks every last direction unknown. Reset
-uses the reset value of QINIT.
+uses the reset value of QINIT in either mode, and a write of MAGNITUDE does
+not reload q. When magnitude mode is set after reset without a commit, the
+first update of each field therefore brings the reset QINIT within the shift
+bounds (section 6.2). On the default build K starts at shift 4, G at 8 and S
+and B at 8, instead of 1, 5, 8 and 8, so the first few acquisition blocks of
+K and G take steps up to 8 times smaller than from SHIFT_MIN. Software that
+wants the start at SHIFT_MIN commits a bank after setting MAGNITUDE.
+
+The reset start is kept on purpose. A reload of q at SHIFT_MIN on a change of
+MAGNITUDE was tried, and in the top-level ``outlier`` test in magnitude mode
+(default build, seed thistle) the outlying lane's G then passed the others
+in the third block, so that the other lanes' mean of G moved 1179 LSB
+against the bound of 656 LSB.
 
 6.5 Common-mode hold
 --------------------
@@ -463,14 +475,26 @@ the last lane it forms, per field,
    carry' = t - corr * LANES            (-LANES/2 <= carry' < LANES/2)
 
 and a hold pass writes every lane of the shadow bank again, one lane per
-cycle, with c - corr clamped to the clamps in force. The carry is cleared at
-reset, at a revert and when a commit lands. A frozen block changes neither
-the sum nor the carry.
+cycle, with c - corr clamped to the clamps in force. A frozen block changes
+neither the sum nor the carry.
+
+A field is not corrected in a block in which a clamp limited one of its
+lanes in pass 2 (the value before the clamp lay outside it). Its hold pass
+writes c unchanged and the carry is kept. The correction would otherwise
+take back most of the other lanes' moves while the pinned lane cannot move,
+and they would follow about LANES times slower than the step rule intends.
+
+The carry belongs to a bank. At a good decision the engine keeps, beside the
+last-good copy, the carry that the active bank was formed with (the carry
+before the block's own hold), and a revert loads that carry together with
+the last-good bank. The carry is cleared at reset and when a commit lands.
 
 After every update the lane sum of each field thus differs from its value at
-the last reset, revert or commit by the carry alone, so the all-lane mean
-stays within 1/2 LSB of that value in both modes. Only a clamp that limits a
-lane in the hold pass can move it further. When one lane starts delta away
+the last reset or commit by the carry alone, so the all-lane mean stays
+within 1/2 LSB of that value in both modes and across any number of reverts.
+Only a block in which a clamp limits a lane moves it further, by the
+uncorrected changes of the other lanes, which draw the others toward the
+pinned lane's target. When one lane starts delta away
 from the others and the converter has no mismatch, every lane settles on
 the mean of the start, so the other lanes end delta/LANES away from where
 they started. On the way a sign-mode loop can overshoot that by a few of its
@@ -704,7 +728,40 @@ listed in the README.
   shown within 2^21 words.
 * The default gears are tuned for the default build only. The 16-lane builds
   converge but stay well above the optimum.
-* In magnitude mode the shift bound of S keeps the loop gain below one for
-  the worst input (noise near a quarter of the full rate), so on low-band
-  noise S acquires with a gain of about 0.02 to 0.05 per block, several
-  times slower than in sign mode. The bound of B is an estimate.
+* Magnitude mode misses the targets with the reset gears, and the figures of
+  sections 9.2 and 9.3 are measured in sign mode. The shift bound of S keeps
+  the loop gain below one for the worst input (noise near a quarter of the
+  full rate), so on tones and low-band noise S acquires with a gain of a few
+  thousandths to a few hundredths per block. With
+  ``make gate GATE_ARGS=--magnitude`` the tone at eight lanes ends at -63.4
+  dBc, 26.4 dB above the optimum with S 566 LSB rms off, the tone at two
+  lanes 14.9 dB above and noise over 0.02 to 0.08 at eight lanes 1.8 dB
+  above. A SHIFT_MIN of 4 for S acquires the tone, but S of an outlying lane
+  then overshoots: in the top-level ``outlier`` test in magnitude mode
+  (default build, seed thistle) the other lanes' mean of S moved 364.6 LSB
+  against the bound of 132.1 LSB. The bound of B is an estimate.
+* With one lane started delta away from the others, the other lanes' mean
+  must move by at most delta/LANES + 1 LSB at every block. The top-level
+  ``outlier`` tests, run with 2^11-word blocks, break this rule on four
+  builds and modes, with the all-lane means held within 1/2 LSB:
+
+  * Default build, sign mode (seed teasel). The other lanes' mean of K moved
+    772.6 LSB against 513 in block 9. From QINIT 8 the K step doubles every
+    UP_RUN = 2 blocks while the error keeps its sign, and the steps of the
+    first eight blocks add up to 7680 LSB against the 3584 LSB that the
+    outlying lane has to move, so it passes the others.
+  * Default build, magnitude mode (seed thistle). The mean of K moved 537.4
+    LSB against 513 in block 11, and the outlying lane ends 54 LSB
+    past the others. The magnitude-mode K step is at most half the error,
+    and the cause of the excess has not been found.
+  * b16w14c20, sign mode (seed tarragon). The mean of S moved 320 LSB
+    against 263.1 in block 55, and K of the outlying lane closed only 7.5%
+    of its distance in 60 blocks. B of the outlying lane stays near its
+    start, so S may be taking up its bandwidth offset as a skew. This has
+    not been confirmed.
+  * b2w14c20, sign mode (seed tansy). The other lane's S moved 2560 LSB
+    against 2098 in block 9, and the difference of S went from -4194 to
+    +9118 LSB. At two lanes e_s of one lane is exactly the negative of the
+    other, so the hold never acts on S. B is frozen at two lanes, and S may
+    be balancing the B offset of the outlying lane. Whether the S loop alone
+    is stable at two lanes has not been checked.

@@ -158,3 +158,49 @@ needs an unusual sequence.
        rounded mean in a hold pass over the shadow bank, carrying the
        remainder to the next block (design specification, section 6.5).
      - ``chg_adapt_tb``: lane sums within LANES/2 of their value at the commit after every block in both modes, and the other lanes' mean within DELTA/LANES + 1 LSB of its start with one lane DELTA away. The long tracking run and the outlier test on the top level belong to the verification plan.
+   * - S7
+     - In magnitude mode the acquisition SHIFT_MIN of S, set for the worst
+       input, leaves S far from its optimum on tones: the tone at eight
+       lanes ends 26.4 dB above the optimum with S 566 LSB rms off, and
+       noise over 0.02 to 0.08 ends 1.8 dB above.
+     - medium
+     - None in the design. A SHIFT_MIN of 4 for S acquires the tone but lets
+       an outlying lane's S overshoot (other lanes' mean 364.6 LSB against
+       132.1 in ``outlier`` thistle), so the bound is kept and the miss is
+       stated as a limitation (design specification, section 10).
+     - ``make gate GATE_ARGS=--magnitude`` measures the miss (tone-8, tone-2 and band-8 fail). Still open and listed as a known issue.
+   * - S8
+     - The gate's B-rule check compared the bank after the hold pass with
+       the sign of e_b, so the hold's shift of every lane was counted
+       against the rule and the low-band case at eight lanes failed.
+     - medium
+     - The check is made between lanes, which the hold moves alike: every
+       lane that should rise must change by more than every lane that
+       should fall.
+     - ``make gate``: low-8 passes with 631 of 631 B updates following the rule.
+   * - S9
+     - A lane held at its clamp makes the hold cancel most of the other
+       lanes' moves, so they follow about LANES times slower (470 blocks
+       instead of 56 at eight lanes in magnitude mode) or end in a limit
+       cycle (sixteen lanes, sign mode).
+     - medium
+     - A field of which a clamp limited any lane in pass 2 is not corrected
+       in that block and keeps its carry (section 6.5).
+     - ``chg_adapt_tb`` clamped lane: the other lanes settle within 16 x LANES + 32 blocks in both modes (58 blocks at eight lanes and 117 at sixteen in magnitude mode).
+   * - S10
+     - A revert loaded the last-good bank and cleared the carry, so each
+       revert moved the held lane sum by up to LANES/2 and repeated reverts
+       let the all-lane mean walk.
+     - medium
+     - The carry of the active bank is kept at every good decision and
+       restored with the last-good bank at a revert (section 6.5).
+     - ``chg_adapt_tb`` revert walk: 64 cycles of two good blocks and a revert keep every lane sum within LANES/2 of its value at the commit.
+   * - S11
+     - Magnitude mode set after reset without a commit starts each field
+       from the reset QINIT brought within the shift bounds, not from
+       SHIFT_MIN, so the first K and G steps are up to 8 times smaller.
+     - medium
+     - The reset start is specified (section 6.4). A reload at SHIFT_MIN on
+       a change of MAGNITUDE let G of an outlying lane overshoot (other
+       lanes' mean 1179 LSB against 656 in ``outlier`` thistle).
+     - ``chg_adapt_tb`` magnitude start: the first K step after reset is the one of the reset QINIT within the shift bounds.
