@@ -135,11 +135,11 @@ $(PYLIB)/.installed: dv/convmodel/requirements.txt
 	python3 -m pip install --quiet --target $(PYLIB) -r $<
 	@touch $@
 
-# GATE_ARGS=--magnitude runs the engine in magnitude mode
+# GATE_OPTIONS=--magnitude runs the engine in magnitude mode
 gate: $(PYLIB)/.installed
 	@mkdir -p $(BUILD_DIR)/gate
 	$(PYTHON_ENV) python3 dv/convmodel/gate.py --build-dir $(BUILD_DIR)/gate --gears reset \
-	  --json $(BUILD_DIR)/gate/results.json $(GATE_ARGS)
+	  --json $(BUILD_DIR)/gate/results.json $(GATE_OPTIONS)
 
 # customer targets on the RTL
 TARGETS_DIR  ?= $(BUILD_DIR)/targets

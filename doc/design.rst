@@ -733,13 +733,14 @@ listed in the README.
   the loop gain below one for the worst input (noise near a quarter of the
   full rate), so on tones and low-band noise S acquires with a gain of a few
   thousandths to a few hundredths per block. With
-  ``make gate GATE_ARGS=--magnitude`` the tone at eight lanes ends at -63.4
+  ``make gate GATE_OPTIONS=--magnitude`` the tone at eight lanes ends at -63.4
   dBc, 26.4 dB above the optimum with S 566 LSB rms off, the tone at two
   lanes 14.9 dB above and noise over 0.02 to 0.08 at eight lanes 1.8 dB
-  above. A SHIFT_MIN of 4 for S acquires the tone, but S of an outlying lane
-  then overshoots: in the top-level ``outlier`` test in magnitude mode
-  (default build, seed thistle) the other lanes' mean of S moved 364.6 LSB
-  against the bound of 132.1 LSB. The bound of B is an estimate.
+  above. In the design review's gate run a SHIFT_MIN of 4 for S brought the
+  tone to -118.5 dBc. With that bound S of an outlying lane overshoots,
+  however, and in the top-level ``outlier`` test in magnitude mode (default
+  build, seed thistle) the other lanes' mean of S moved 364.6 LSB against
+  the bound of 132.1 LSB. The bound of B is an estimate.
 * With one lane started delta away from the others, the other lanes' mean
   must move by at most delta/LANES + 1 LSB at every block. The top-level
   ``outlier`` tests, run with 2^11-word blocks, break this rule on four
@@ -756,12 +757,13 @@ listed in the README.
     and the cause of the excess has not been found.
   * b16w14c20, sign mode (seed tarragon). The mean of S moved 320 LSB
     against 263.1 in block 55, and K of the outlying lane closed only 7.5%
-    of its distance in 60 blocks. B of the outlying lane stays near its
-    start, so S may be taking up its bandwidth offset as a skew. This has
-    not been confirmed.
+    of its distance in 60 blocks.
   * b2w14c20, sign mode (seed tansy). The other lane's S moved 2560 LSB
     against 2098 in block 9, and the difference of S went from -4194 to
-    +9118 LSB. At two lanes e_s of one lane is exactly the negative of the
-    other, so the hold never acts on S. B is frozen at two lanes, and S may
-    be balancing the B offset of the outlying lane. Whether the S loop alone
-    is stable at two lanes has not been checked.
+    +9118 LSB and stayed there. At two lanes e_s of one lane is exactly the
+    negative of the other, so the hold never acts on S.
+
+  The same two tests run with the outlying lane's B offset removed gave the
+  same S figures (316.8 LSB and a difference of +9118 LSB), so B is not
+  their cause. The causes of the S figures and of the slow K at sixteen
+  lanes have not been found.

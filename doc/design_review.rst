@@ -164,11 +164,12 @@ needs an unusual sequence.
        lanes ends 26.4 dB above the optimum with S 566 LSB rms off, and
        noise over 0.02 to 0.08 ends 1.8 dB above.
      - medium
-     - None in the design. A SHIFT_MIN of 4 for S acquires the tone but lets
-       an outlying lane's S overshoot (other lanes' mean 364.6 LSB against
-       132.1 in ``outlier`` thistle), so the bound is kept and the miss is
-       stated as a limitation (design specification, section 10).
-     - ``make gate GATE_ARGS=--magnitude`` measures the miss (tone-8, tone-2 and band-8 fail). Still open and listed as a known issue.
+     - None in the design. A SHIFT_MIN of 4 for S acquires the tone
+       (-118.5 dBc) but lets an outlying lane's S overshoot (other lanes'
+       mean 364.6 LSB against 132.1 in ``outlier`` thistle), so the bound is
+       kept and the miss is stated as a limitation (design specification,
+       section 10).
+     - ``make gate GATE_OPTIONS=--magnitude`` measures the miss (tone-8, tone-2 and band-8 fail). Still open and listed as a known issue.
    * - S8
      - The gate's B-rule check compared the bank after the hold pass with
        the sign of e_b, so the hold's shift of every lane was counted
