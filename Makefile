@@ -19,7 +19,7 @@ JOBS         ?= 4
 BUILDS       := default b2w8c14 b4w14c20 b16w14c20 b16w8c14 b2w14c20
 cfg_of        = CFG_$(if $(filter default,$(1)),DEFAULT,$(shell echo $(1) | tr a-z A-Z))
 
-.PHONY: all ci lint test elab synth pnr formal coverage gate targets misadjust mutants clean model-test unit-test top-test verilator-test
+.PHONY: all ci lint test elab synth pnr formal coverage gate targets misadjust mutants clean model-test unit-test top-test long-test verilator-test
 
 all: lint test elab
 
@@ -68,6 +68,11 @@ unit-test:
 
 top-test:
 	@python3 scripts/run_tests.py --list dv/tests/cases/regress.list --out $(BUILD_DIR)/test --jobs $(JOBS) \
+	  --command '$(call sim_run,$(TB_LIST),$(MODEL_SRC),tb,{seed},$(call sim_define,CHG_BUILD={cfg}) $(call sim_random,{seed}) +test={test} +seed_name={seed_name} {plusargs})'
+
+# long runs, outside continuous integration
+long-test:
+	@python3 scripts/run_tests.py --list dv/tests/cases/long.list --out $(BUILD_DIR)/long --jobs $(JOBS) \
 	  --command '$(call sim_run,$(TB_LIST),$(MODEL_SRC),tb,{seed},$(call sim_define,CHG_BUILD={cfg}) $(call sim_random,{seed}) +test={test} +seed_name={seed_name} {plusargs})'
 
 # The Verilator runs are built for coverage, which the coverage target reads.

@@ -55,7 +55,7 @@ needs an unusual sequence.
        (q 2, 3, 2, 3) and random-walks under noise.
      - high
      - q falls on every sign change and rises only after UP_RUN same signs;
-       the tracking gear has a fixed step.
+       the tracking gear has narrow step bounds.
      - ``chg_adapt_tb``: the sign pattern that cycles a +1/-1 rule settles with UP_RUN 3.
    * - R5
      - Commit then enable in one block overwrites the committed bank before

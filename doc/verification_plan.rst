@@ -67,34 +67,33 @@ Run              Command                  CI   Content
 lint             ``make lint``            yes  Verilator -Wall and slang, six builds
 model self-test  ``make model-test``      yes  ``test_model.c``
 unit tests       ``make unit-test``       yes  ``unit.list``, two benches on three builds
-top tests        ``make top-test``        yes  ``regress.list``, 179 runs on six builds,
-                                               168 pass and 11 known failures
+top tests        ``make top-test``        yes  ``regress.list``, 186 runs on six builds,
+                                               175 pass and 11 known failures
 Verilator tests  ``make verilator-test``  yes  ``verilator.list``, 14 top and 4 unit runs
 elaboration      ``make elab``            yes  synthesis elaboration check, six builds
-mutants          ``make mutants``         yes  30 rows, 29 killed, M10 waived as equivalent
+mutants          ``make mutants``         yes  32 rows, 31 killed, M10 waived as equivalent
 formal           ``make formal``          yes  three proofs, seven tasks (section 5)
 algorithm gate   ``make gate``            no   results in design specification section 9.2
 misadjustment    ``make misadjust``       no   results in design specification section 9.1
 RTL targets      ``make targets``         no   design specification section 9.3, and the
                                                bandwidth case below
-long tests       none                     no   ``long.list``, 224 top runs
-synthesis        ``make synth``           no   default build
+long tests       ``make long-test``       no   ``long.list``, 224 top runs
+synthesis        ``make synth``           no   default build and b16w14c20
 coverage         ``make coverage``        yes  99.2% of lines, 98.4% of branches, 44 of 44
                                                cover points hit (section 4)
-layout           none                     no   not run, nor routed-netlist equivalence
-                                               and gate-level simulation
+layout           ``make pnr``             no   b2w8c14 laid out, routed-netlist
+                                               equivalence, default build at gate level
 ===============  =======================  ===  ============================================
 
-The known failures of ``regress.list`` are ``default loop poplar``, the
-closed loop in magnitude mode, which ends in a limit cycle with the reset
-gears, and ten runs of ``bandwidth``, ``tracking_long`` and ``outlier``,
-which fail because B does not reach its least-squares value and the common
-mode of the coefficients is not held (section 3). ``b2w14c20 tracking_long
-woad`` passes, as the all-lane mean never moved at two lanes in that run.
-``known_failures.list`` names six runs of ``long.list`` for the
-magnitude-mode limit cycle and the eight long runs of the new tests.
+The known failures of ``regress.list`` are three runs of ``bandwidth`` (B
+does not reach its least-squares value), four runs of ``outlier`` (the
+other lanes' mean passes delta/LANES + 1 LSB on the way in) and four
+``loop`` runs of the 8-bit builds (the 20 dB reduction is out of reach
+with 8-bit quantization). ``known_failures.list`` also names six runs of
+``long.list`` of the same tests. The ``tracking_long`` runs pass on every
+build, the two long runs of 2^25 words in tracking included.
 
-Case d of ``make targets`` has bandwidth mismatch alone, drawn within +-3% of
+Case k of ``make targets`` has bandwidth mismatch alone, drawn within +-3% of
 the 0.5 fs front-end corner, on noise from 0 to 0.45 of the full rate at
 -16 dBFS rms. It runs 2^23 words on the default build, and its steady level
 is the median spur of the last quarter. The figures are given below.
