@@ -1043,9 +1043,12 @@ listed in the README.
   (``make targets``, case d), against 2^21, because single windows of the
   spur scatter from -41.5 to -43.3 dBc about the quantization floor. Its
   residual is -0.25 dB.
-* B moves slowly on noise (its time constant is several thousand blocks in
-  tracking), so convergence of B to its least-squares value has not been
-  shown within 2^21 words.
+* With the reset B step bounds (at most 8 LSB per block) B does not reach
+  its least-squares value on bandwidth mismatch alone: the top-level
+  ``bandwidth`` tests fail, and G takes up part of the bandwidth error. On
+  the RTL the bandwidth-dominated case of ``make targets`` (case k, noise
+  from 0 to 0.45 of the full rate) settles within 1 dB of its steady spur
+  after 0.375M samples per lane, but 3.14 dB above the optimum.
 * The 16-lane 14-bit build misses the 1.5 dB goal: +10.9 dB on noise over
   0.02 to 0.08, +5.9 dB on noise over 0 to 0.05 and +15.0 dB on the tone
   (``make gate``, band-16, low-16 and tone-16; +10.4 and +9.8 dB on the RTL,
