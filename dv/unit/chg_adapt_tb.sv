@@ -918,6 +918,7 @@ module chg_adapt_tb #(
   // lanes take opposite errors, so the hold pass removes nothing.
   task automatic magnitude_start(output int seen, output int designed);
     int start_q;
+    int exponent;
     loop_settings(3, 0);
     rst_n = 1'b0;
     model_reset();
@@ -936,7 +937,10 @@ module chg_adapt_tb #(
       start_q = int'(LOOP_MAG.shift_min);
     if (start_q > int'(LOOP_MAG.shift_min) + int'(LOOP_MAG.shift_span))
       start_q = int'(LOOP_MAG.shift_min) + int'(LOOP_MAG.shift_span);
-    designed = 1 << ($clog2(1000 + 1) - 1 - start_q);
+    // the increment exponent is limited to 0 to C - 2
+    exponent = $clog2(1000 + 1) - 1 - start_q;
+    exponent = exponent < 0 ? 0 : (exponent > C - 2 ? C - 2 : exponent);
+    designed = 1 << exponent;
     land_swap();
   endtask
 
