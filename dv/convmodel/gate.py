@@ -535,9 +535,10 @@ def main():
              if not prefixes or any(spec["name"].startswith(p) for p in prefixes)]
     # cases of 2^24 samples or more need several GB each and run one at a time
     heavy = lambda spec: spec.get("words", args.words) * BUILDS[spec["build"]][0] >= 1 << 24
-    # B freezes in every block only where the fit itself cannot place B
+    # With the far estimate, B freezes in every block only where the fit
+    # itself cannot place B.
     threshold = 2.0 ** -PROPOSED["bfreeze_shift"]
-    for lanes in (4, 8, 16):
+    for lanes in (4, 8, 16) if args.far else ():
         worst, where = freeze_conditioning(lanes, threshold)
         ok = worst < threshold
         print(f"B freeze check, {lanes} lanes: largest D1 where every lag freezes {worst:.4f} "
