@@ -276,7 +276,7 @@ Register    Bits     Field            Reset  Use
 QUAL        5:0      LOW_POWER        4      signed, low power freeze threshold
 QUAL        12:8     DEGEN_SHIFT      6      degenerate test
 QUAL        20:16    COH_SHIFT        4      coherent test on alt sums
-QUAL        28:24    MEAN_SHIFT       0      coherent test on mean spread
+QUAL        28:24    MEAN_SHIFT       2      coherent test on mean spread
 CLIP_LIMIT  24:0     CLIP_LIMIT       16     clipping freeze limit
 GUARD       3:0      REVERT_COUNT     4      bad blocks before a revert
 GUARD       12:8     BFREEZE_SHIFT    6      B freeze threshold

@@ -57,7 +57,7 @@ PROPOSED = {
     "trk": {"block_log2": 16, "up_run": 3, "leak": 0,
             "steps": [(0, 2, 2), (2, 6, 6), (3, 6, 6), (0, 0, 0)], "good": 1, "revert": 8},
     "acq_updates": 64, "revert_count": 4, "bfreeze_shift": 6,
-    "low_power": 4, "degen_shift": 6, "coh_shift": 4, "mean_shift": 0,
+    "low_power": 4, "degen_shift": 6, "coh_shift": 4, "mean_shift": 2,
 }
 
 

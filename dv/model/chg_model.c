@@ -788,7 +788,7 @@ void chg_model_reset(void *handle)
   m->low_power     = 4;
   m->degen_shift   = 6u;
   m->coh_shift     = 4u;
-  m->mean_shift    = 0u;
+  m->mean_shift    = 2u;
   m->bfreeze_shift = 6u;
   m->clip_limit    = 16u;
   m->revert_count  = 4u;

@@ -529,7 +529,7 @@ static void test_reset_values(struct bench *b)
   CHECK(b, reg_read(b, CHG_STATUS) == 0x000E0000u, "STATUS");
   CHECK(b, reg_read(b, CHG_IRQ_ENABLE) == 0u, "IRQ_ENABLE");
   CHECK(b, reg_read(b, CHG_VERDICT) == 0u, "VERDICT");
-  CHECK(b, reg_read(b, CHG_QUAL) == 0x00040604u, "QUAL");
+  CHECK(b, reg_read(b, CHG_QUAL) == 0x02040604u, "QUAL");
   CHECK(b, reg_read(b, CHG_CLIP_LIMIT) == 16u, "CLIP_LIMIT");
   CHECK(b, reg_read(b, CHG_GUARD) == 0x00400604u, "GUARD");
   CHECK(b, reg_read(b, CHG_GEAR_ACQ + CHG_GEAR_GOOD_BOUND) == 0x100000u, "GOOD_BOUND");
