@@ -874,14 +874,17 @@ stays close to the target, because the lane-power comparison behind G has an
 error noise of about 1300 LSB per block of 2^16 words, which averages down to
 no less than about 230 LSB rms (-68 dBc) over 2^21 words.
 
-At -30 dBFS every block used to be frozen as coherent. The raw lane means of
-the coherent test (section 5.4) carry the converter's own offsets, up to 1%
-of full scale apart, which tripped the test below about -24 dBFS with
-MEAN_SHIFT at 2. MEAN_SHIFT now resets to 0. For any offset within the
-customer's range 2*L(r) is then at most 38 at n = 14, against n + L(P_raw)
-of 39 at -30 dBFS rms, so only blocks whose power dips below 2^25 still
-freeze (16 of 183 in the long run). A DC alias of a tone is caught once the
-spread of the lane means reaches about the noise rms.
+At -30 dBFS every block is frozen as coherent. The raw lane means of the
+coherent test (section 5.4) carry the converter's own offsets, up to 1% of
+full scale apart, which trip the test below about -24 dBFS with MEAN_SHIFT
+at its reset value of 2. With MEAN_SHIFT at 0 the engine adapts at -30 dBFS
+(-0.37 dB after 2^21 words, 16 of 183 blocks frozen in a run of 2^23
+words), but a tone at fs/16 of a tenth of the noise power on sixteen lanes,
+which every lane sees as a DC, is then no longer caught (``s1_coherent`` on
+b16w14c20). The freeze on tones at multiples of fs/(2*LANES) is a
+requirement of the block, so the reset value stays 2. Software that knows
+its converter's offsets to be small against the signal can lower
+MEAN_SHIFT. The figures below at -30 dBFS were measured with MEAN_SHIFT at 0.
 
 At -30 dBFS the coefficients are also coarser: K is 150 to 210 LSB (0.15 to
 0.2 output LSB) from the optimum and G 1300 to 1600 LSB, against 30 and 300
