@@ -1039,13 +1039,18 @@ listed in the README.
   comparison that drives G cannot average its noise below about -68 dBc of
   coefficient spur within 2^21 words, which is within 7 dB of the 12-bit
   optimum at that level.
-* At -30 dBFS rms the residual of the default build is -0.37 dB after 2^21
-  words but +2.12 dB after 2^23 words (``make gate``, long-level-30.0),
-  because the rounded output is a staircase in K and G at that level
-  (section 9.2). The RTL run settles after 2.75M samples per lane
-  (``make targets``, case d), against 2^21, because single windows of the
-  spur scatter from -41.5 to -43.3 dBc about the quantization floor. Its
-  residual is -0.25 dB.
+* At -30 dBFS rms the default build freezes every block as coherent with the
+  reset MEAN_SHIFT of 2, because the converter's own offsets spread the raw
+  lane means (section 9.2, ``make gate`` level-30: spur 31.3 dB above the
+  optimum). With MEAN_SHIFT at 0 it adapts there, but the rounded output is
+  then a staircase in K and G, a run of 2^23 words ends 2.1 dB above the
+  optimum, and the RTL run settled only after 2.75M samples per lane.
+* The long ``r2_gain`` run (seed elder2, -1% on one lane) passed before the
+  per-build gears and the common-mode hold were combined and fails now. B of
+  one lane drifts by 0.087% along the direction that the low-band input
+  hardly observes, and its G sits 0.17% from the other lanes against the
+  0.1% check, while the interleaving error falls to -82 dBc. The cause has
+  not been found.
 * With the reset B step bounds (at most 8 LSB per block) B does not reach
   its least-squares value on bandwidth mismatch alone: the top-level
   ``bandwidth`` tests fail, and G takes up part of the bandwidth error. On
