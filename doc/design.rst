@@ -903,43 +903,45 @@ place of the rounded output, would remove the staircase.
 9.3 Targets on the RTL
 ----------------------
 
-Ten cases were replayed through the RTL from reset (``make targets``),
-3 x 2^20 words each, with the C model checking every word. The spur after
-adaptation is measured on the last 2^16 words, and settling on consecutive
-windows of 2^16 words against the median of those past 2^21 words. The
-figures are given below with the customer's targets, which apply to the
-default build. The two other builds are held to them as goals.
+Eleven cases were replayed through the RTL from reset (``make targets``),
+3 x 2^20 words each (2^23 for the bandwidth case), with the C model checking
+every word. The spur after adaptation is measured on the last 2^16 words,
+and settling on consecutive windows of 2^16 words against the median of
+those past 2^21 words (the last quarter for the bandwidth case). The figures
+are given below with the customer's targets, which apply to the default
+build. The two other builds are held to them as goals.
 
 =========  ====================  ==========================  ============================  ===========
 Build      Case                  Spur before/after/optimum   Figures                       Targets
 =========  ====================  ==========================  ============================  ===========
-default    noise 0.02-0.08       -25.1 / -57.0 / -57.4       +0.44 dB, 31.8 dB reduction,  met
-                                                             settled in 1.06M
-default    noise 0-0.05          -25.2 / -56.5 / -56.4       -0.05 dB, settled in 0.38M    met
-default    tone at -1 dBFS       -38.8 / -105.1 / -89.8      -15.31 dB, settled in 1.69M   met
-default    noise at -30 dBFS     -11.2 / -42.7 / -42.5       -0.25 dB, 31.6 dB reduction,  settling
-                                                             settled in 2.75M              missed
-default    noise at -12.2 dBFS   -28.9 / -59.7 / -61.3       +1.60 dB, 30.8 dB reduction,  residual
-                                                             settled in 1.25M              missed
-default    tone at -10 dBFS      -31.0 / -103.4 / -80.4      -23.05 dB, settled in 1.75M   met
-b16w14c20  noise 0.02-0.08       -28.9 / -57.2 / -67.6       +10.37 dB, 28.3 dB            residual
-                                                             reduction, settled in 1.25M   missed
-b16w14c20  tone at -1 dBFS       -40.5 / -99.5 / -109.3      +9.80 dB, settled in 2.44M    both missed
+default    noise 0.02-0.08       -25.1 / -56.9 / -57.4       +0.48 dB, 31.8 dB reduction,  met
+                                                             settled in 0.88M
+default    noise 0-0.05          -25.2 / -56.3 / -56.4       +0.12 dB, settled in 0.38M    met
+default    tone at -1 dBFS       -38.8 / -103.1 / -89.8      -13.33 dB, settled in 1.94M   met
+default    noise at -30 dBFS     -11.2 / -11.2 / -42.5       +31.30 dB, every block        missed
+                                                             frozen as coherent
+default    noise at -12.2 dBFS   -28.9 / -60.0 / -61.3       +1.33 dB, 31.0 dB reduction,  met
+                                                             settled in 1.25M
+default    tone at -10 dBFS      -31.0 / -107.8 / -80.4      -27.45 dB, settled in 2.25M   settling
+                                                                                           missed
+default    bandwidth alone,      -54.2 / -59.0 / -61.8       +2.82 dB, settled in 2.56M    both missed
+           noise 0-0.45
+b16w14c20  noise 0.02-0.08       -28.9 / -56.8 / -67.6       +10.75 dB, 27.9 dB            residual
+                                                             reduction, settled in 1.19M   missed
+b16w14c20  tone at -1 dBFS       -40.5 / -102.6 / -109.3     +6.64 dB, settled in 2.44M    both missed
 b2w8c14    noise 0.02-0.08       -27.6 / -32.9 / -30.5       -2.35 dB, 5.2 dB reduction,   reduction
                                                              settled in 1.38M              missed
 b2w8c14    tone at -1 dBFS       -42.4 / -53.0 / -49.9       -3.07 dB, settled in 2.31M    settling
-                                                             missed
+                                                                                           missed
 =========  ====================  ==========================  ============================  ===========
 
 The first figure is the residual spur against the optimum (target 1.5 dB).
 The RTL and the C model agree word for word, but the replay enables the
 engine at another cycle, so its blocks fall on other stretches of the record
-than in the gate. At -12.2 dBFS the residual is +1.60 dB after 2^21 words and
-after 3 x 2^20 words on the RTL, against +1.06 dB after 2^21 words in the
-gate and +0.39 dB after 2^23 words. The settling miss at -30 dBFS comes from
-the spread of the measurement: single windows scatter from -41.5 to
--43.3 dBc about the quantization floor there, and one window after 2^21
-words lies more than 1 dB above their median. Section 10 lists the misses.
+than in the gate. On the tone at -10 dBFS the spur keeps falling far below
+the optimum, so it comes within 1 dB of its own steady state only after
+2.25M samples per lane. At -30 dBFS every block is frozen as coherent with
+the reset MEAN_SHIFT (section 9.2). Section 10 lists the misses.
 
 9.4 Second B estimate (C-model option)
 --------------------------------------
@@ -1031,14 +1033,9 @@ listed in the README.
   (section 9.4) is a C-model option only, because its review found the
   faults B7 to B9 of the review table and it did not meet the target on
   these inputs either.
-* At the top of the input range (-12.2 dBFS rms noise) the residual spur of
-  the default build is +1.60 dB against the optimum on the RTL after 2^21
-  and 3 x 2^20 words (``make targets``, case e), against the 1.5 dB target.
-  The gate gives +1.06 dB after 2^21 words and +0.39 dB after 2^23 words
-  (``make gate``, level-c1.95 and long-level-12.2). The blind lane-power
-  comparison that drives G cannot average its noise below about -68 dBc of
-  coefficient spur within 2^21 words, which is within 7 dB of the 12-bit
-  optimum at that level.
+* On the tone at -10 dBFS the spur falls 27 dB below the optimum and keeps
+  falling, so on the RTL it comes within 1 dB of its own steady state only
+  after 2.25M samples per lane (``make targets``, case f), past 2^21.
 * At -30 dBFS rms the default build freezes every block as coherent with the
   reset MEAN_SHIFT of 2, because the converter's own offsets spread the raw
   lane means (section 9.2, ``make gate`` level-30: spur 31.3 dB above the
@@ -1055,8 +1052,8 @@ listed in the README.
   its least-squares value on bandwidth mismatch alone: the top-level
   ``bandwidth`` tests fail, and G takes up part of the bandwidth error. On
   the RTL the bandwidth-dominated case of ``make targets`` (case k, noise
-  from 0 to 0.45 of the full rate) settles within 1 dB of its steady spur
-  after 0.375M samples per lane, but 3.14 dB above the optimum.
+  from 0 to 0.45 of the full rate) ends 2.82 dB above the optimum and comes
+  within 1 dB of its steady spur only after 2.56M samples per lane.
 * The 16-lane 14-bit build misses the 1.5 dB goal: +10.9 dB on noise over
   0.02 to 0.08, +5.9 dB on noise over 0 to 0.05 and +15.0 dB on the tone
   (``make gate``, band-16, low-16 and tone-16; +10.4 and +9.8 dB on the RTL,

@@ -101,15 +101,15 @@ is the median spur of the last quarter. The figures are given below.
 ==============================  =============================  ==========  ======
 Figure                          Result                         Target      Status
 ==============================  =============================  ==========  ======
-spur before / after / optimum   -54.2 / -58.6 / -61.8 dBc
-after against the optimum       3.14 dB above                  1.5 dB      missed
-within 1 dB of the steady spur  0.375M samples per lane        2^21        met
+spur before / after / optimum   -54.2 / -59.0 / -61.8 dBc
+after against the optimum       2.82 dB above                  1.5 dB      missed
+within 1 dB of the steady spur  2.56M samples per lane         2^21        missed
 ==============================  =============================  ==========  ======
 
-The spur reaches -60.3 dBc near the end of acquisition, rises to -58.2 dBc
-after the change to tracking and then falls by only 0.4 dB over the last
-6M words. The early settling therefore reflects a steady level 3.1 dB above
-the optimum, not convergence to it.
+These are the figures of the last run, on the final RTL. An earlier run,
+before the per-build gears and the last changes of the common-mode hold,
+ended 3.14 dB above the optimum and settled after 0.375M samples per lane
+on a steady level that fell only 0.4 dB over its last 6M words.
 
 3. Tests
 ========
