@@ -798,28 +798,28 @@ run on noise over 0.02 to 0.08 and over 0 to 0.05 of the full rate at
 -16 dBFS rms and on a tone at 3297/65536 of the full rate at -1 dBFS, with
 the results below.
 
-=========  ===============  ====  ====  ====  ====  =========================  ======  =======
-Build      Case             K     G     S     B     Spur before/after/optimum  Excess  Settled
-=========  ===============  ====  ====  ====  ====  =========================  ======  =======
-default    noise 0.02-0.08  32    332   509   711   -25.2 / -56.8 / -57.5      +0.64   1.01M
-           noise 0-0.05     74    14    496   469   -25.2 / -56.2 / -56.4      +0.21   0.30M
-           tone             20    5     7     0     -38.8 / -105.1 / -89.8     -15.29  1.34M
-b2w8c14    noise 0.02-0.08  85    73    33    26    -27.7 / -33.0 / -30.5      -2.48   0.16M
-           noise 0-0.05     85    75    32    28    -27.7 / -31.1 / -30.5      -0.52   0.16M
-           tone             84    74    32    0     -42.4 / -52.5 / -49.9      -2.56   0.19M
-b4w14c20   noise 0.02-0.08  35    14    32    1433  -26.7 / -71.3 / -71.4      +0.14   0.85M
-           noise 0-0.05     52    25    29    2910  -26.8 / -72.2 / -72.3      +0.14   0.94M
-           tone             50    24    17    0     -40.1 / -109.1 / -110.2    +1.13   1.40M
-b16w14c20  noise 0.02-0.08  1825  1527  1430  3947  -28.9 / -56.7 / -67.6      +10.85  0.63M
-           noise 0-0.05     51    1864  1272  4051  -28.0 / -61.6 / -67.5      +5.94   1.21M
-           tone             20    11    65    0     -40.5 / -94.3 / -109.3     +14.96  1.34M
-b16w8c14   noise 0.02-0.08  140   178   383   62    -27.8 / -30.2 / -31.5      +1.34   0.14M
-           noise 0-0.05     270   220   196   63    -27.1 / -30.5 / -31.3      +0.72   0.14M
-           tone             112   46    72    0     -40.4 / -61.2 / -57.0      -4.25   0.17M
-b2w14c20   noise 0.02-0.08  3     16    17    1737  -27.8 / -75.6 / -76.1      +0.55   1.09M
-           noise 0-0.05     2     4     10    1743  -27.8 / -76.8 / -76.9      +0.12   1.15M
-           tone             13    16    13    0     -42.3 / -114.8 / -103.9    -10.88  1.34M
-=========  ===============  ====  ====  ====  ====  =========================  ======  =======
+=========  ===============  ====  ====  ====  ====  ==========================  ======  =======
+Build      Case             K     G     S     B     Spur before/after/optimum   Excess  Settled
+=========  ===============  ====  ====  ====  ====  ==========================  ======  =======
+default    noise 0.02-0.08  18    384   686   710   -25.2 / -56.6 / -57.5       +0.82   0.79M
+           noise 0-0.05     10    114   556   490   -25.2 / -56.0 / -56.4       +0.40   0.30M
+           tone             8     10    14    0     -38.8 / -103.0 / -89.8      -13.21  1.34M
+b2w8c14    noise 0.02-0.08  85    73    33    26    -27.7 / -33.0 / -30.5       -2.48   0.16M
+           noise 0-0.05     85    75    32    28    -27.7 / -31.1 / -30.5       -0.52   0.16M
+           tone             84    74    32    0     -42.4 / -52.5 / -49.9       -2.56   0.19M
+b4w14c20   noise 0.02-0.08  8     9     30    1424  -26.7 / -71.3 / -71.4       +0.16   0.87M
+           noise 0-0.05     2     17    25    2910  -26.8 / -72.3 / -72.3       +0.09   1.09M
+           tone             4     12    18    0     -40.1 / -106.9 / -110.2     +3.34   1.34M
+b16w14c20  noise 0.02-0.08  1825  1524  1444  3947  -28.9 / -56.7 / -67.6       +10.87  0.63M
+           noise 0-0.05     49    1864  1322  4051  -28.0 / -61.6 / -67.5       +5.90   1.21M
+           tone             9     9     70    0     -40.5 / -93.6 / -109.3      +15.64  1.34M
+b16w8c14   noise 0.02-0.08  136   183   295   61    -27.8 / -30.3 / -31.5       +1.17   0.16M
+           noise 0-0.05     175   153   578   63    -27.1 / -30.3 / -31.3       +0.90   0.16M
+           tone             99    64    69    0     -40.4 / -58.2 / -57.0       -1.26   0.17M
+b2w14c20   noise 0.02-0.08  3     16    17    1737  -27.8 / -75.6 / -76.1       +0.55   1.09M
+           noise 0-0.05     2     4     10    1743  -27.8 / -76.8 / -76.9       +0.12   1.15M
+           tone             13    16    13    0     -42.3 / -114.8 / -103.9     -10.88  1.34M
+=========  ===============  ====  ====  ====  ====  ==========================  ======  =======
 
 B is frozen on tones, at two lanes on noise and at four and 16 lanes on
 noise from 0 to 0.05 (D below its threshold), as section 5.3 intends. The default build
@@ -837,26 +837,26 @@ leading-one factor c = P/2^L(P) from 1.04 to 1.93. The point at -11 dBFS has
 overrange and is reported without a target. The last two rows are runs of
 2^23 words, which show the steady state.
 
-=================  =====  ====  =========  =========================  ======  =======
-Input              dBFS   c     Overrange  Spur before/after/optimum  Excess  Settled
-=================  =====  ====  =========  =========================  ======  =======
-noise              -30.0  1.08  0          -11.2 / -42.9 / -42.5      -0.37   0.41M
-noise              -24.0  1.27  0          -17.2 / -49.2 / -49.1      -0.04   0.33M
-noise              -20.0  1.27  0          -21.2 / -53.2 / -53.4      +0.11   0.77M
-noise              -16.0  1.59  0          -25.2 / -56.8 / -57.5      +0.64   1.01M
-noise              -14.8  1.04  0          -26.3 / -58.0 / -58.6      +0.58   1.02M
-noise              -13.9  1.29  0          -27.2 / -58.9 / -59.6      +0.68   1.09M
-noise              -13.1  1.53  0          -28.0 / -59.3 / -60.3      +0.99   1.09M
-noise              -12.5  1.78  0          -28.6 / -59.7 / -61.0      +1.32   1.09M
-noise              -12.2  1.93  0          -29.0 / -60.3 / -61.3      +1.06   1.15M
-noise              -11.0  1.26  10         -30.1 / -61.1 / -62.5      +1.37   1.21M
-tone               -30.0  1.01  0          -11.2 / -54.2 / -48.0      -6.15   0.36M
-tone               -20.0  1.26  0          -21.2 / -86.2 / -62.4      -23.79  0.46M
-tone               -10.0  1.58  0          -31.0 / -103.0 / -80.4     -22.64  1.21M
-tone               -1.0   1.57  0          -38.8 / -105.1 / -89.8     -15.29  1.34M
-noise, 2^23 words  -30.0  1.20  0          -11.2 / -40.4 / -42.5      +2.12   0.36M
-noise, 2^23 words  -12.2  1.93  0          -28.9 / -60.9 / -61.3      +0.39   1.27M
-=================  =====  ====  =========  =========================  ======  =======
+=================  =====  ====  =========  ==========================  ======  =======
+Input              dBFS   c     Overrange  Spur before/after/optimum   Excess  Settled
+=================  =====  ====  =========  ==========================  ======  =======
+noise              -30.0  1.14  0          -11.2 / -11.2 / -42.5       +31.31  frozen
+noise              -24.0  1.28  0          -17.2 / -49.1 / -49.1       +0.03   0.35M
+noise              -20.0  1.26  0          -21.2 / -53.1 / -53.4       +0.24   0.79M
+noise              -16.0  1.59  0          -25.2 / -56.6 / -57.5       +0.82   0.79M
+noise              -14.8  1.04  0          -26.3 / -57.7 / -58.6       +0.95   1.02M
+noise              -13.9  1.28  0          -27.2 / -58.5 / -59.6       +1.06   1.02M
+noise              -13.1  1.53  0          -28.0 / -59.2 / -60.3       +1.10   1.09M
+noise              -12.5  1.78  0          -28.6 / -59.7 / -61.0       +1.29   1.09M
+noise              -12.2  1.93  0          -29.0 / -59.9 / -61.3       +1.38   1.15M
+noise              -11.0  1.25  10         -30.1 / -60.6 / -62.5       +1.87   1.15M
+tone               -30.0  1.01  0          -11.2 / -11.2 / -48.0       +36.81  frozen
+tone               -20.0  1.26  0          -21.2 / -66.2 / -62.4       -3.77   0.31M
+tone               -10.0  1.58  0          -31.0 / -103.0 / -80.4      -22.64  0.60M
+tone               -1.0   1.57  0          -38.8 / -103.0 / -89.8      -13.21  1.34M
+noise, 2^23 words  -30.0  1.19  0          -11.2 / -11.2 / -42.5       +31.30  frozen
+noise, 2^23 words  -12.2  1.93  0          -28.9 / -60.9 / -61.3       +0.38   1.46M
+=================  =====  ====  =========  ==========================  ======  =======
 
 The coefficient spur of the engine does not depend on the input level,
 because the normalized errors are relative to P and only their signs are
@@ -874,7 +874,8 @@ stays close to the target, because the lane-power comparison behind G has an
 error noise of about 1300 LSB per block of 2^16 words, which averages down to
 no less than about 230 LSB rms (-68 dBc) over 2^21 words.
 
-At -30 dBFS every block is frozen as coherent. The raw lane means of the
+At -30 dBFS every block is frozen as coherent, on noise and on the tone. The
+raw lane means of the
 coherent test (section 5.4) carry the converter's own offsets, up to 1% of
 full scale apart, which trip the test below about -24 dBFS with MEAN_SHIFT
 at its reset value of 2. With MEAN_SHIFT at 0 the engine adapts at -30 dBFS
@@ -884,7 +885,8 @@ which every lane sees as a DC, is then no longer caught (``s1_coherent`` on
 b16w14c20). The freeze on tones at multiples of fs/(2*LANES) is a
 requirement of the block, so the reset value stays 2. Software that knows
 its converter's offsets to be small against the signal can lower
-MEAN_SHIFT. The figures below at -30 dBFS were measured with MEAN_SHIFT at 0.
+MEAN_SHIFT. The figures of the next paragraph were measured with MEAN_SHIFT
+at 0.
 
 At -30 dBFS the coefficients are also coarser: K is 150 to 210 LSB (0.15 to
 0.2 output LSB) from the optimum and G 1300 to 1600 LSB, against 30 and 300
@@ -1054,18 +1056,21 @@ listed in the README.
   the RTL the bandwidth-dominated case of ``make targets`` (case k, noise
   from 0 to 0.45 of the full rate) ends 2.82 dB above the optimum and comes
   within 1 dB of its steady spur only after 2.56M samples per lane.
-* The 16-lane 14-bit build misses the 1.5 dB goal: +10.9 dB on noise over
-  0.02 to 0.08, +5.9 dB on noise over 0 to 0.05 and +15.0 dB on the tone
-  (``make gate``, band-16, low-16 and tone-16; +10.4 and +9.8 dB on the RTL,
-  ``make targets``, cases g and h). Its coefficients reach about the same
-  relative accuracy as the default build's, but the 14-bit optimum lies
+* The 16-lane 14-bit build misses the 1.5 dB goal: +10.87 dB on noise over
+  0.02 to 0.08, +5.90 dB on noise over 0 to 0.05 and +15.64 dB on the tone
+  (``make gate``, band-16, low-16 and tone-16; +10.75 and +6.64 dB on the
+  RTL, ``make targets``, cases g and h). Its coefficients reach about the
+  same relative accuracy as the default build's, but the 14-bit optimum lies
   10 dB lower. On 0.02 to 0.08 the band holds fs/16, so each lane's block
   mean carries the input near fs/16 (several output LSB per block of 2^14
   words), and the sign updates spread that noise into K of every lane
   (1825 LSB rms left). On 0 to 0.05 B is frozen and 4051 LSB from its
-  optimum. On the tone the smoothest skew pattern stays 65 LSB off, because
+  optimum. On the tone the smoothest skew pattern stays 70 LSB off, because
   it reaches e_s with a weight of 0.15 only (section 9.1). The tone also
   settles after 2.44M samples on the RTL.
+* b4w14c20 misses the 1.5 dB goal on the tone by 3.34 dB (``make gate``,
+  tone-b4w14c20), which it met before the last changes of the common-mode
+  hold and of MEAN_SHIFT. The cause has not been looked into.
 * On the 8-bit builds the spur on noise over 0.02 to 0.08 falls by 2.4 to
   5.4 dB only, against the 20 dB goal (``make gate``, band-b2w8c14 and
   band-b16w8c14, and ``make targets``, case i), because the 8-bit
