@@ -79,7 +79,7 @@ RTL targets      ``make targets``         no   design specification section 9.3,
                                                bandwidth case below
 long tests       ``make long-test``       no   ``long.list``, 224 top runs
 synthesis        ``make synth``           no   default build and b16w14c20
-coverage         ``make coverage``        yes  99.2% of lines, 98.4% of branches, 44 of 44
+coverage         ``make coverage``        yes  99.3% of lines, 98.4% of branches, 44 of 44
                                                cover points hit (section 4)
 layout           ``make pnr``             no   b2w8c14 laid out, routed-netlist
                                                equivalence, default build at gate level
@@ -242,8 +242,8 @@ The last ``make coverage`` measured the figures below over the 18 runs of
 ========  ===  ======  ========  ======  ======
 Measure   Hit  Points  Excluded  Figure  Target
 ========  ===  ======  ========  ======  ======
-lines     356  359     96        99.2%   90%
-branches  248  252     76        98.4%   90%
+lines     408  411     106       99.3%   90%
+branches  303  308     80        98.4%   90%
 ========  ===  ======  ========  ======  ======
 
 The points still missed are a bank field above its clamp maximum at a write or
