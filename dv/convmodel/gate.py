@@ -95,11 +95,10 @@ def level_for(c_factor, width):
     return 10 * np.log10(c_factor * 2.0 ** (2 * width - 8) / (2.0 ** (2 * width - 3)))
 
 
-# noise bands and tones on which B must reach its least-squares value
+# noise bands and a tone, beside the band, low and tone cases of every build,
+# on which B must reach its least-squares value
 B_BANDS = (("flat373", "noise:0:0.373@-16"), ("flat115", "noise:0:0.115@-16"),
-           ("low", "noise:0:0.05@-16"), ("band", "noise:0.02:0.08@-16"),
            ("mid", "noise:0.15:0.35@-16"), ("high", "noise:0.40:0.48@-16"),
-           ("tone", "tone:%.10f@-1" % (3297 / 65536)),
            ("tonehigh", "tone:%.10f@-1" % (28211 / 65536)))
 
 
@@ -121,8 +120,6 @@ def gate_cases():
     for build in ("b2w14c20", "default", "b16w14c20"):
         lanes = BUILDS[build][0]
         for tag, signal in B_BANDS:
-            if tag in ("band", "low", "tone"):
-                continue
             cases.append({"name": f"{tag}-{lanes}", "build": build, "signal": signal,
                           "expect": "b_reached"})
         cases.append({"name": f"bw-only-{lanes}", "build": build, "mismatch_only": "bandwidth",
