@@ -53,8 +53,8 @@ package chg_pkg;
   localparam int HOLD_EXTRA     = 3;
   localparam int SPAN_W         = 3;
   localparam int FAR_LAG_MIN    = 2;
-  localparam int FAR_LAG_MAX    = 4;
-  localparam int FAR_LAG_W      = 3;
+  localparam int FAR_LAG_MAX    = 3;
+  localparam int FAR_LAG_W      = 2;
 
   // coefficient fields, in bank order
   localparam int FIELD_K = 0;

@@ -137,8 +137,8 @@ module chg_regs #(
   localparam int MAG_SHIFT_SPAN_LSB = 5;
 
   // statistics words
-  localparam int STAT_CROSS_MINUS = 0;
-  localparam int STAT_CROSS_PLUS = 1;
+  localparam int STAT_NEAR_SUM = 0;
+  localparam int STAT_WIDE_SUM = 1;
   localparam int STAT_CLIP_COUNT = 4;
   localparam int STAT_SAT_COUNT = 5;
   localparam int STAT_SNAP_INFO = 6;
@@ -539,9 +539,9 @@ module chg_regs #(
       stat_low  = !decode_q.word[0];
       stat_high = decode_q.word[0];
       unique case (decode_q.word >> 1)
-        WORD_W'(STAT_CROSS_MINUS): stat_wide = WIDE_W'($signed(snap.cross_minus));
-        WORD_W'(STAT_CROSS_PLUS):  stat_wide = WIDE_W'($signed(snap.cross_plus));
-        default:                   stat_wide = '0;
+        WORD_W'(STAT_NEAR_SUM): stat_wide = WIDE_W'($signed(snap.near_sum));
+        WORD_W'(STAT_WIDE_SUM): stat_wide = WIDE_W'($signed(snap.wide_sum));
+        default:                stat_wide = '0;
       endcase
     end
   end

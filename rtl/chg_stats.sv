@@ -23,15 +23,15 @@ module chg_stats #(
   localparam int MEAN_W = mean_w(CFG);
   localparam int POWER_W = power_w(CFG);
   localparam int PAIR_W = pair_w(CFG);
-  localparam int CROSS_W = cross_w(CFG);
+  localparam int SUM_W = cross_w(CFG);
   localparam int PRODUCT_W = 2 * W;
-  localparam int CROSS_TERMS = LANES - 1;
 
-  // The cross products are added in groups a stage ahead of the accumulator,
-  // so the accumulate stage adds at most four group sums at 16 lanes.
-  localparam int CROSS_GROUP = 4;
-  localparam int CROSS_NODES = (CROSS_TERMS + CROSS_GROUP - 1) / CROSS_GROUP;
-  localparam int NODE_W = PRODUCT_W + $clog2(CROSS_GROUP);
+  // The all-lane products are added in groups a stage ahead of the
+  // accumulator, so the accumulate stage adds at most four group sums at 16
+  // lanes.
+  localparam int SUM_GROUP = 4;
+  localparam int SUM_NODES = (LANES + SUM_GROUP - 1) / SUM_GROUP;
+  localparam int NODE_W = PRODUCT_W + $clog2(SUM_GROUP);
 
   // The wide accumulators are split in halves. The carry out of the low half
   // is added into the high half on the next word, and any carry still pending
@@ -40,9 +40,9 @@ module chg_stats #(
   localparam int POWER_HIGH_W = POWER_W - POWER_LOW_W;
   localparam int PAIR_LOW_W = PAIR_W / 2;
   localparam int PAIR_HIGH_W = PAIR_W - PAIR_LOW_W;
-  localparam int CROSS_LOW_W = CROSS_W / 2;
-  localparam int CROSS_HIGH_W = CROSS_W - CROSS_LOW_W;
-  localparam int CROSS_CARRY_W = $clog2(CROSS_NODES + 1);
+  localparam int SUM_LOW_W = SUM_W / 2;
+  localparam int SUM_HIGH_W = SUM_W - SUM_LOW_W;
+  localparam int SUM_CARRY_W = $clog2(SUM_NODES + 1);
 
   typedef logic signed [W-1:0] sample_t;
   typedef logic signed [PRODUCT_W-1:0] product_t;
@@ -85,38 +85,14 @@ module chg_stats #(
   end
 
   // ==========================================================================
-  // Product stage
+  // Far lag
   // ==========================================================================
 
-  sample_t  pair_right [      LANES];
-  sample_t  term_y     [      LANES];
-  alt_t     term_alt   [      LANES];
-  product_t term_power [      LANES];
-  product_t term_pair  [      LANES];
-  product_t term_lag   [      LANES];
-  product_t term_far   [      LANES];
-  product_t term_minus [CROSS_TERMS];
-  product_t term_plus  [CROSS_TERMS];
-  logic     term_acc;
-  logic     term_last;
-  logic     term_abort;
-  logic     term_clip;
-  logic     term_sat;
-  logic     window_odd;
-
-  // the last lane pairs with lane 0 of the next word
-  always_comb begin
-    for (int lane = 0; lane < LANES - 1; lane++) begin
-      pair_right[lane] = prev_y[lane+1];
-    end
-    pair_right[LANES-1] = next_y[0];
-  end
-
-  // far lag, stepped at each snapshot
   logic                 window_done;
   logic [FAR_LAG_W-1:0] far_lag;
-  sample_t              far_right[LANES];
+  logic                 lag_two;
 
+  // stepped at each snapshot
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       far_lag <= FAR_LAG_W'(FAR_LAG_MIN);
@@ -125,17 +101,57 @@ module chg_stats #(
     end
   end
 
+  assign lag_two = (LANES == 2) || (far_lag == FAR_LAG_W'(FAR_LAG_MIN));
+
+  // ==========================================================================
+  // Product stage
+  // ==========================================================================
+
+  // Lane m of a product at lag j pairs with position m+j, taken from word k+1
+  // at LANES and beyond. At two lanes lane 1 has no flank partner.
+  sample_t  pair_right [LANES];
+  sample_t  far_right  [LANES];
+  sample_t  flank_right[LANES];
+  sample_t  outer_right[LANES];
+  sample_t  term_y     [LANES];
+  alt_t     term_alt   [LANES];
+  product_t term_power [LANES];
+  product_t term_pair  [LANES];
+  product_t term_lag   [LANES];
+  product_t term_far   [LANES];
+  product_t term_flank [LANES];
+  product_t term_outer [LANES];
+  logic     term_acc;
+  logic     term_last;
+  logic     term_abort;
+  logic     term_clip;
+  logic     term_sat;
+  logic     window_odd;
+
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      far_right[lane] = '0;
+      pair_right[lane]  = (lane + 1 < LANES) ? prev_y[(lane+1)%LANES] : next_y[(lane+1)%LANES];
+      far_right[lane]   = '0;
+      flank_right[lane] = '0;
+      outer_right[lane] = '0;
+
+      // lag d
       for (int lag = FAR_LAG_MIN; lag <= FAR_LAG_MAX; lag++) begin
-        if (far_lag == FAR_LAG_W'(lag)) begin
-          if (lane + lag < LANES) begin
-            far_right[lane] = prev_y[(lane+lag)%LANES];
-          end else if (lane + lag < 2 * LANES) begin
-            far_right[lane] = next_y[(lane+lag)%LANES];
-          end
+        if (far_lag == FAR_LAG_W'(lag) && lane + lag < 2 * LANES) begin
+          far_right[lane] = (lane + lag < LANES) ? prev_y[(lane+lag)%LANES] : next_y[(lane+lag)%LANES];
         end
+      end
+
+      // lag 3 beside lag 2, lag 2 beside lag 3
+      if (lag_two && lane + 3 < 2 * LANES) begin
+        flank_right[lane] = (lane + 3 < LANES) ? prev_y[(lane+3)%LANES] : next_y[(lane+3)%LANES];
+      end else if (!lag_two) begin
+        flank_right[lane] = (lane + 2 < LANES) ? prev_y[(lane+2)%LANES] : next_y[(lane+2)%LANES];
+      end
+
+      // lag 4, wanted beyond four lanes only
+      if (LANES > 4) begin
+        outer_right[lane] = (lane + 4 < LANES) ? prev_y[(lane+4)%LANES] : next_y[(lane+4)%LANES];
       end
     end
   end
@@ -148,10 +164,8 @@ module chg_stats #(
       term_pair[lane]  <= prev_y[lane] * pair_right[lane];
       term_lag[lane]   <= prev_y[lane] * next_y[lane];
       term_far[lane]   <= prev_y[lane] * far_right[lane];
-    end
-    for (int lane = 0; lane < CROSS_TERMS; lane++) begin
-      term_minus[lane] <= prev_y[lane+1] * next_y[lane];
-      term_plus[lane]  <= prev_y[lane] * next_y[lane+1];
+      term_flank[lane] <= prev_y[lane] * flank_right[lane];
+      term_outer[lane] <= prev_y[lane] * outer_right[lane];
     end
   end
 
@@ -175,41 +189,53 @@ module chg_stats #(
   end
 
   // ==========================================================================
-  // Cross-sum tree
+  // All-lane group sums
   // ==========================================================================
 
-  product_t minus_padded   [CROSS_NODES*CROSS_GROUP];
-  product_t plus_padded    [CROSS_NODES*CROSS_GROUP];
-  node_t    node_minus_next[CROSS_NODES];
-  node_t    node_plus_next [CROSS_NODES];
-  node_t    node_minus     [CROSS_NODES];
-  node_t    node_plus      [CROSS_NODES];
-  logic     node_acc;
-  logic     node_last;
+  node_t near_padded[SUM_NODES*SUM_GROUP];
+  node_t wide_padded[SUM_NODES*SUM_GROUP];
+  node_t node_near_next[SUM_NODES];
+  node_t node_wide_next[SUM_NODES];
+  node_t node_near[SUM_NODES];
+  node_t node_wide[SUM_NODES];
+  logic  node_acc;
+  logic  node_last;
 
+  // Lag 1 is the pair product and lag 4 at four lanes the lag product, so
+  // only the flank and outer products are added for the all-lane sums.
   always_comb begin
-    minus_padded = '{default: '0};
-    plus_padded  = '{default: '0};
-    for (int term = 0; term < CROSS_TERMS; term++) begin
-      minus_padded[term] = term_minus[term];
-      plus_padded[term]  = term_plus[term];
+    near_padded = '{default: '0};
+    wide_padded = '{default: '0};
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (lag_two) begin
+        near_padded[lane] = NODE_W'(term_pair[lane]);
+        wide_padded[lane] = NODE_W'(term_flank[lane]);
+      end else begin
+        near_padded[lane] = NODE_W'(term_flank[lane]);
+        wide_padded[lane] = (LANES == 4) ? NODE_W'(term_lag[lane]) : NODE_W'(term_outer[lane]);
+      end
+    end
+
+    // Lane 1's lag-3 partner lies past the guard word, so lane 0 counts twice.
+    if (LANES == 2) begin
+      wide_padded[0] = NODE_W'(term_flank[0]) <<< 1;
     end
   end
 
   always_comb begin
-    for (int node = 0; node < CROSS_NODES; node++) begin
-      node_minus_next[node] = '0;
-      node_plus_next[node]  = '0;
-      for (int slot = 0; slot < CROSS_GROUP; slot++) begin
-        node_minus_next[node] += NODE_W'(minus_padded[node*CROSS_GROUP+slot]);
-        node_plus_next[node] += NODE_W'(plus_padded[node*CROSS_GROUP+slot]);
+    for (int node = 0; node < SUM_NODES; node++) begin
+      node_near_next[node] = '0;
+      node_wide_next[node] = '0;
+      for (int slot = 0; slot < SUM_GROUP; slot++) begin
+        node_near_next[node] += near_padded[node*SUM_GROUP+slot];
+        node_wide_next[node] += wide_padded[node*SUM_GROUP+slot];
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    node_minus <= node_minus_next;
-    node_plus  <= node_plus_next;
+    node_near <= node_near_next;
+    node_wide <= node_wide_next;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -228,42 +254,42 @@ module chg_stats #(
 
   typedef logic [POWER_W-1:0] power_term_t;
   typedef logic [PAIR_W-1:0] pair_term_t;
-  typedef logic [CROSS_W-1:0] cross_term_t;
+  typedef logic [SUM_W-1:0] sum_term_t;
 
-  power_term_t                                 power_term      [      LANES];
-  pair_term_t                                  pair_term       [      LANES];
-  pair_term_t                                  lag_term        [      LANES];
-  pair_term_t                                  far_term        [      LANES];
-  cross_term_t                                 minus_term      [CROSS_NODES];
-  cross_term_t                                 plus_term       [CROSS_NODES];
-  logic signed [                   MEAN_W-1:0] mean_sum        [      LANES];
-  logic signed [                   MEAN_W-1:0] alt_sum         [      LANES];
-  logic        [              POWER_LOW_W-1:0] power_low       [      LANES];
-  logic        [             POWER_HIGH_W-1:0] power_high      [      LANES];
-  logic                                        power_carry     [      LANES];
-  logic        [               PAIR_LOW_W-1:0] pair_low        [      LANES];
-  logic        [              PAIR_HIGH_W-1:0] pair_high       [      LANES];
-  logic                                        pair_carry      [      LANES];
-  logic        [               PAIR_LOW_W-1:0] lag_low         [      LANES];
-  logic        [              PAIR_HIGH_W-1:0] lag_high        [      LANES];
-  logic                                        lag_carry       [      LANES];
-  logic        [               PAIR_LOW_W-1:0] far_low         [      LANES];
-  logic        [              PAIR_HIGH_W-1:0] far_high        [      LANES];
-  logic                                        far_carry       [      LANES];
-  logic        [              CROSS_LOW_W-1:0] minus_low;
-  logic        [             CROSS_HIGH_W-1:0] minus_high;
-  logic        [            CROSS_CARRY_W-1:0] minus_carry;
-  logic        [              CROSS_LOW_W-1:0] plus_low;
-  logic        [             CROSS_HIGH_W-1:0] plus_high;
-  logic        [            CROSS_CARRY_W-1:0] plus_carry;
-  logic        [CROSS_CARRY_W+CROSS_LOW_W-1:0] minus_low_next;
-  logic        [             CROSS_HIGH_W-1:0] minus_high_next;
-  logic        [CROSS_CARRY_W+CROSS_LOW_W-1:0] plus_low_next;
-  logic        [             CROSS_HIGH_W-1:0] plus_high_next;
-  logic        [                  COUNT_W-1:0] clip_sum;
-  logic        [                  COUNT_W-1:0] sat_sum;
-  logic                                        aborted;
-  blk_info_t                                   window_info;
+  power_term_t                             power_term   [    LANES];
+  pair_term_t                              pair_term    [    LANES];
+  pair_term_t                              lag_term     [    LANES];
+  pair_term_t                              far_term     [    LANES];
+  sum_term_t                               near_term    [SUM_NODES];
+  sum_term_t                               wide_term    [SUM_NODES];
+  logic signed [               MEAN_W-1:0] mean_sum     [    LANES];
+  logic signed [               MEAN_W-1:0] alt_sum      [    LANES];
+  logic        [          POWER_LOW_W-1:0] power_low    [    LANES];
+  logic        [         POWER_HIGH_W-1:0] power_high   [    LANES];
+  logic                                    power_carry  [    LANES];
+  logic        [           PAIR_LOW_W-1:0] pair_low     [    LANES];
+  logic        [          PAIR_HIGH_W-1:0] pair_high    [    LANES];
+  logic                                    pair_carry   [    LANES];
+  logic        [           PAIR_LOW_W-1:0] lag_low      [    LANES];
+  logic        [          PAIR_HIGH_W-1:0] lag_high     [    LANES];
+  logic                                    lag_carry    [    LANES];
+  logic        [           PAIR_LOW_W-1:0] far_low      [    LANES];
+  logic        [          PAIR_HIGH_W-1:0] far_high     [    LANES];
+  logic                                    far_carry    [    LANES];
+  logic        [            SUM_LOW_W-1:0] near_low;
+  logic        [           SUM_HIGH_W-1:0] near_high;
+  logic        [          SUM_CARRY_W-1:0] near_carry;
+  logic        [            SUM_LOW_W-1:0] wide_low;
+  logic        [           SUM_HIGH_W-1:0] wide_high;
+  logic        [          SUM_CARRY_W-1:0] wide_carry;
+  logic        [SUM_CARRY_W+SUM_LOW_W-1:0] near_low_next;
+  logic        [           SUM_HIGH_W-1:0] near_high_next;
+  logic        [SUM_CARRY_W+SUM_LOW_W-1:0] wide_low_next;
+  logic        [           SUM_HIGH_W-1:0] wide_high_next;
+  logic        [              COUNT_W-1:0] clip_sum;
+  logic        [              COUNT_W-1:0] sat_sum;
+  logic                                    aborted;
+  blk_info_t                               window_info;
 
   // terms at accumulator width
   always_comb begin
@@ -273,24 +299,24 @@ module chg_stats #(
       lag_term[lane]   = PAIR_W'(term_lag[lane]);
       far_term[lane]   = PAIR_W'(term_far[lane]);
     end
-    for (int node = 0; node < CROSS_NODES; node++) begin
-      minus_term[node] = CROSS_W'(node_minus[node]);
-      plus_term[node]  = CROSS_W'(node_plus[node]);
+    for (int node = 0; node < SUM_NODES; node++) begin
+      near_term[node] = SUM_W'(node_near[node]);
+      wide_term[node] = SUM_W'(node_wide[node]);
     end
   end
 
   // The group sums of a word go into one split sum. The low half carries up
-  // to CROSS_NODES into the high half.
+  // to SUM_NODES into the high half.
   always_comb begin
-    minus_low_next  = (CROSS_CARRY_W + CROSS_LOW_W)'(minus_low);
-    plus_low_next   = (CROSS_CARRY_W + CROSS_LOW_W)'(plus_low);
-    minus_high_next = minus_high + CROSS_HIGH_W'(minus_carry);
-    plus_high_next  = plus_high + CROSS_HIGH_W'(plus_carry);
-    for (int node = 0; node < CROSS_NODES; node++) begin
-      minus_low_next += (CROSS_CARRY_W + CROSS_LOW_W)'(minus_term[node][CROSS_LOW_W-1:0]);
-      plus_low_next += (CROSS_CARRY_W + CROSS_LOW_W)'(plus_term[node][CROSS_LOW_W-1:0]);
-      minus_high_next += minus_term[node][CROSS_W-1:CROSS_LOW_W];
-      plus_high_next += plus_term[node][CROSS_W-1:CROSS_LOW_W];
+    near_low_next  = (SUM_CARRY_W + SUM_LOW_W)'(near_low);
+    wide_low_next  = (SUM_CARRY_W + SUM_LOW_W)'(wide_low);
+    near_high_next = near_high + SUM_HIGH_W'(near_carry);
+    wide_high_next = wide_high + SUM_HIGH_W'(wide_carry);
+    for (int node = 0; node < SUM_NODES; node++) begin
+      near_low_next += (SUM_CARRY_W + SUM_LOW_W)'(near_term[node][SUM_LOW_W-1:0]);
+      wide_low_next += (SUM_CARRY_W + SUM_LOW_W)'(wide_term[node][SUM_LOW_W-1:0]);
+      near_high_next += near_term[node][SUM_W-1:SUM_LOW_W];
+      wide_high_next += wide_term[node][SUM_W-1:SUM_LOW_W];
     end
   end
 
@@ -313,9 +339,9 @@ module chg_stats #(
         far_high[lane]    <= '0;
         far_carry[lane]   <= 1'b0;
       end
-      clip_sum    <= '0;
-      sat_sum     <= '0;
-      aborted     <= 1'b0;
+      clip_sum <= '0;
+      sat_sum  <= '0;
+      aborted  <= 1'b0;
     end else if (window_done) begin
       for (int lane = 0; lane < LANES; lane++) begin
         mean_sum[lane]    <= '0;
@@ -333,9 +359,9 @@ module chg_stats #(
         far_high[lane]    <= '0;
         far_carry[lane]   <= 1'b0;
       end
-      clip_sum    <= '0;
-      sat_sum     <= '0;
-      aborted     <= 1'b0;
+      clip_sum <= '0;
+      sat_sum  <= '0;
+      aborted  <= 1'b0;
     end else if (term_acc) begin
       for (int lane = 0; lane < LANES; lane++) begin
         mean_sum[lane] <= mean_sum[lane] + MEAN_W'(term_y[lane]);
@@ -363,27 +389,27 @@ module chg_stats #(
     end
   end
 
-  // cross sums, one stage behind the lane sums
+  // all-lane sums, one stage behind the lane sums
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      minus_low   <= '0;
-      minus_high  <= '0;
-      minus_carry <= '0;
-      plus_low    <= '0;
-      plus_high   <= '0;
-      plus_carry  <= '0;
+      near_low   <= '0;
+      near_high  <= '0;
+      near_carry <= '0;
+      wide_low   <= '0;
+      wide_high  <= '0;
+      wide_carry <= '0;
     end else if (window_done) begin
-      minus_low   <= '0;
-      minus_high  <= '0;
-      minus_carry <= '0;
-      plus_low    <= '0;
-      plus_high   <= '0;
-      plus_carry  <= '0;
+      near_low   <= '0;
+      near_high  <= '0;
+      near_carry <= '0;
+      wide_low   <= '0;
+      wide_high  <= '0;
+      wide_carry <= '0;
     end else if (node_acc) begin
-      {minus_carry, minus_low} <= minus_low_next;
-      {plus_carry, plus_low}   <= plus_low_next;
-      minus_high               <= minus_high_next;
-      plus_high                <= plus_high_next;
+      {near_carry, near_low} <= near_low_next;
+      {wide_carry, wide_low} <= wide_low_next;
+      near_high              <= near_high_next;
+      wide_high              <= wide_high_next;
     end
   end
 
@@ -407,11 +433,11 @@ module chg_stats #(
   // Each split sum is joined with its last carry, an increment of the high
   // half, in the snapshot copy.
   logic [POWER_W-1:0] power_total[LANES];
-  logic [PAIR_W-1:0] pair_total[LANES];
-  logic [PAIR_W-1:0] lag_total[LANES];
-  logic [PAIR_W-1:0] far_total[LANES];
-  logic [CROSS_W-1:0] minus_total;
-  logic [CROSS_W-1:0] plus_total;
+  logic [ PAIR_W-1:0] pair_total [LANES];
+  logic [ PAIR_W-1:0] lag_total  [LANES];
+  logic [ PAIR_W-1:0] far_total  [LANES];
+  logic [  SUM_W-1:0] near_total;
+  logic [  SUM_W-1:0] wide_total;
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
@@ -420,8 +446,8 @@ module chg_stats #(
       lag_total[lane]   = {lag_high[lane] + PAIR_HIGH_W'(lag_carry[lane]), lag_low[lane]};
       far_total[lane]   = {far_high[lane] + PAIR_HIGH_W'(far_carry[lane]), far_low[lane]};
     end
-    minus_total = {minus_high + CROSS_HIGH_W'(minus_carry), minus_low};
-    plus_total  = {plus_high + CROSS_HIGH_W'(plus_carry), plus_low};
+    near_total = {near_high + SUM_HIGH_W'(near_carry), near_low};
+    wide_total = {wide_high + SUM_HIGH_W'(wide_carry), wide_low};
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -432,20 +458,20 @@ module chg_stats #(
       snap_valid <= window_done;
       if (window_done) begin
         for (int lane = 0; lane < LANES; lane++) begin
-          snap.mean[lane]  <= mean_sum[lane];
-          snap.power[lane] <= power_total[lane];
-          snap.pair[lane]  <= pair_total[lane];
-          snap.lag[lane]   <= lag_total[lane];
-          snap.alt[lane]   <= alt_sum[lane];
+          snap.mean[lane]    <= mean_sum[lane];
+          snap.power[lane]   <= power_total[lane];
+          snap.pair[lane]    <= pair_total[lane];
+          snap.lag[lane]     <= lag_total[lane];
+          snap.alt[lane]     <= alt_sum[lane];
           snap.far_sum[lane] <= far_total[lane];
         end
-        snap.far_lag     <= far_lag;
-        snap.cross_minus <= minus_total;
-        snap.cross_plus  <= plus_total;
-        snap.clip_count  <= clip_sum;
-        snap.sat_count   <= sat_sum;
-        snap.aborted     <= aborted;
-        snap.info        <= window_info;
+        snap.far_lag    <= far_lag;
+        snap.near_sum   <= near_total;
+        snap.wide_sum   <= wide_total;
+        snap.clip_count <= clip_sum;
+        snap.sat_count  <= sat_sum;
+        snap.aborted    <= aborted;
+        snap.info       <= window_info;
       end
     end
   end
@@ -491,7 +517,7 @@ module chg_stats #(
   endfunction
 
   logic check_fit;
-  logic check_cross_fit;
+  logic check_sum_fit;
   logic check_clear;
 
   always_comb begin
@@ -502,8 +528,8 @@ module chg_stats #(
     logic signed [CHECK_W-1:0] pair_wide;
     logic signed [CHECK_W-1:0] lag_wide;
     logic signed [CHECK_W-1:0] far_wide;
-    logic signed [CHECK_W-1:0] minus_wide;
-    logic signed [CHECK_W-1:0] plus_wide;
+    logic signed [CHECK_W-1:0] near_wide;
+    logic signed [CHECK_W-1:0] wide_wide;
     check_fit   = 1'b1;
     check_clear = (clip_sum == '0) && (sat_sum == '0) && !aborted;
     for (int lane = 0; lane < LANES; lane++) begin
@@ -523,40 +549,59 @@ module chg_stats #(
       check_clear &= (lag_low[lane] == '0) && (lag_high[lane] == '0) && !lag_carry[lane];
       check_clear &= (far_low[lane] == '0) && (far_high[lane] == '0) && !far_carry[lane];
     end
-    minus_wide = CHECK_W'($signed(minus_total));
-    plus_wide  = CHECK_W'($signed(plus_total));
-    for (int node = 0; node < CROSS_NODES; node++) begin
-      minus_wide += CHECK_W'(node_minus[node]);
-      plus_wide += CHECK_W'(node_plus[node]);
+    near_wide = CHECK_W'($signed(near_total));
+    wide_wide = CHECK_W'($signed(wide_total));
+    for (int node = 0; node < SUM_NODES; node++) begin
+      near_wide += CHECK_W'(node_near[node]);
+      wide_wide += CHECK_W'(node_wide[node]);
     end
-    check_cross_fit = fits(minus_wide, CROSS_W) && fits(plus_wide, CROSS_W);
-    check_clear &= (minus_low == '0) && (minus_high == '0) && (minus_carry == '0);
-    check_clear &= (plus_low == '0) && (plus_high == '0) && (plus_carry == '0);
+    check_sum_fit = fits(near_wide, SUM_W) && fits(wide_wide, SUM_W);
+    check_clear &= (near_low == '0) && (near_high == '0) && (near_carry == '0);
+    check_clear &= (wide_low == '0) && (wide_high == '0) && (wide_carry == '0);
   end
 
-  // Single-adder references of the split sums. The cross references add
-  // every product of a word in one sum, registered beside the group sums.
-  logic [POWER_W-1:0] power_check     [LANES];
-  logic [ PAIR_W-1:0] pair_check      [LANES];
-  logic [ PAIR_W-1:0] lag_check       [LANES];
-  logic [ PAIR_W-1:0] far_check       [LANES];
-  logic [CROSS_W-1:0] minus_check;
-  logic [CROSS_W-1:0] plus_check;
-  logic [CROSS_W-1:0] minus_check_add;
-  logic [CROSS_W-1:0] plus_check_add;
-  logic               check_split;
+  // Single-adder references of the split sums. The all-lane references are
+  // formed from the samples by the definition of each sum, apart from the
+  // shared products, and registered beside the group sums.
+  logic        [POWER_W-1:0] power_check     [LANES];
+  logic        [ PAIR_W-1:0] pair_check      [LANES];
+  logic        [ PAIR_W-1:0] lag_check       [LANES];
+  logic        [ PAIR_W-1:0] far_check       [LANES];
+  logic        [  SUM_W-1:0] near_check;
+  logic        [  SUM_W-1:0] wide_check;
+  logic        [  SUM_W-1:0] near_check_word;
+  logic        [  SUM_W-1:0] wide_check_word;
+  logic        [  SUM_W-1:0] near_check_add;
+  logic        [  SUM_W-1:0] wide_check_add;
+  logic                      check_split;
+
+  function automatic logic signed [CHECK_W-1:0] sample_at(int position);
+    if (position < LANES) begin
+      return CHECK_W'(prev_y[position]);
+    end else if (position < 2 * LANES) begin
+      return CHECK_W'(next_y[position-LANES]);
+    end
+    return '0;
+  endfunction
 
   always_ff @(posedge clk) begin
-    logic [CROSS_W-1:0] minus_word;
-    logic [CROSS_W-1:0] plus_word;
-    minus_word = '0;
-    plus_word  = '0;
-    for (int term = 0; term < CROSS_TERMS; term++) begin
-      minus_word += CROSS_W'(term_minus[term]);
-      plus_word += CROSS_W'(term_plus[term]);
+    logic signed [CHECK_W-1:0] near_word;
+    logic signed [CHECK_W-1:0] wide_word;
+    int                        lag;
+    lag       = lag_two ? FAR_LAG_MIN : FAR_LAG_MAX;
+    near_word = '0;
+    wide_word = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      near_word += CHECK_W'(prev_y[lane]) * sample_at(lane + lag - 1);
+      wide_word += CHECK_W'(prev_y[lane]) * sample_at(lane + lag + 1);
     end
-    minus_check_add <= minus_word;
-    plus_check_add  <= plus_word;
+    if (LANES == 2) begin
+      wide_word = 2 * CHECK_W'(prev_y[0]) * CHECK_W'(next_y[1]);
+    end
+    near_check_word <= SUM_W'(near_word);
+    wide_check_word <= SUM_W'(wide_word);
+    near_check_add  <= near_check_word;
+    wide_check_add  <= wide_check_word;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -582,19 +627,19 @@ module chg_stats #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      minus_check <= '0;
-      plus_check  <= '0;
+      near_check <= '0;
+      wide_check <= '0;
     end else if (window_done) begin
-      minus_check <= '0;
-      plus_check  <= '0;
+      near_check <= '0;
+      wide_check <= '0;
     end else if (node_acc) begin
-      minus_check <= minus_check + minus_check_add;
-      plus_check  <= plus_check + plus_check_add;
+      near_check <= near_check + near_check_add;
+      wide_check <= wide_check + wide_check_add;
     end
   end
 
   always_comb begin
-    check_split = (minus_total == minus_check) && (plus_total == plus_check);
+    check_split = (near_total == near_check) && (wide_total == wide_check);
     for (int lane = 0; lane < LANES; lane++) begin
       check_split &= (power_total[lane] == power_check[lane]);
       check_split &= (pair_total[lane] == pair_check[lane]) && (lag_total[lane] == lag_check[lane]);
@@ -610,13 +655,21 @@ module chg_stats #(
   assert property (term_acc |-> check_fit)
   else $error("chg_stats: accumulator overflow");
 
-  a_no_cross_overflow :
-  assert property (node_acc |-> check_cross_fit)
-  else $error("chg_stats: cross accumulator overflow");
+  a_no_sum_overflow :
+  assert property (node_acc |-> check_sum_fit)
+  else $error("chg_stats: all-lane accumulator overflow");
 
   a_split_sums :
   assert property (check_split)
-  else $error("chg_stats: split accumulator differs from its reference");
+  else $error("chg_stats: accumulator differs from its reference");
+
+  a_far_lag_range :
+  assert property (far_lag >= FAR_LAG_W'(FAR_LAG_MIN))
+  else $error("chg_stats: far lag out of range");
+
+  a_far_lag_steady :
+  assert property (!$stable(far_lag) |-> $past(window_done) && !term_acc && !node_acc)
+  else $error("chg_stats: far lag moved inside a window");
 
   a_snapshot_after_window :
   assert property (snap_valid |-> $past(out.acc, SNAP_DELAY) && !$past(out.acc, SNAP_DELAY - 1))
@@ -647,7 +700,7 @@ module chg_stats #(
   localparam longint BOUND_WORDS = longint'(1) << BLOCK_LOG2_MAX;
   localparam longint BOUND_SAMPLE = longint'(1) << (W - 1);
   localparam longint BOUND_PRODUCT = longint'(1) << (2 * W - 2);
-  localparam longint BOUND_CROSS = longint'(CROSS_TERMS) * BOUND_PRODUCT;
+  localparam longint BOUND_SUM = longint'(LANES) * BOUND_PRODUCT;
 
   logic [COUNT_W:0] check_words;
   logic             check_bounded;
@@ -678,8 +731,8 @@ module chg_stats #(
       check_bounded &= in_bound(CHECK_W'($signed(lag_total[lane])), BOUND_PRODUCT, words);
       check_bounded &= in_bound(CHECK_W'($signed(far_total[lane])), BOUND_PRODUCT, words);
     end
-    check_bounded &= in_bound(CHECK_W'($signed(minus_total)), BOUND_CROSS, words);
-    check_bounded &= in_bound(CHECK_W'($signed(plus_total)), BOUND_CROSS, words);
+    check_bounded &= in_bound(CHECK_W'($signed(near_total)), BOUND_SUM, words);
+    check_bounded &= in_bound(CHECK_W'($signed(wide_total)), BOUND_SUM, words);
     check_bounded &= (longint'(clip_sum) <= words) && (longint'(sat_sum) <= words);
   end
 
@@ -688,7 +741,7 @@ module chg_stats #(
     assert (BOUND_WORDS * BOUND_SAMPLE < (longint'(1) << (MEAN_W - 1))
             && BOUND_WORDS * BOUND_PRODUCT < (longint'(1) << POWER_W)
             && BOUND_WORDS * BOUND_PRODUCT < (longint'(1) << (PAIR_W - 1))
-            && BOUND_WORDS * BOUND_CROSS < (longint'(1) << (CROSS_W - 1))
+            && BOUND_WORDS * BOUND_SUM < (longint'(1) << (SUM_W - 1))
             && BOUND_WORDS < (longint'(1) << COUNT_W))
     else $error("chg_stats: an accumulator is too narrow for 2^24 words");
   end

@@ -67,8 +67,8 @@ typedef struct packed {
   logic [CFG.lanes-1:0][chg_pkg::pair_w(CFG)-1:0]   lag;
   logic [CFG.lanes-1:0][chg_pkg::mean_w(CFG)-1:0]   alt;
   logic [CFG.lanes-1:0][chg_pkg::pair_w(CFG)-1:0]   far_sum;
-  logic [chg_pkg::cross_w(CFG)-1:0]                 cross_minus;
-  logic [chg_pkg::cross_w(CFG)-1:0]                 cross_plus;
+  logic [chg_pkg::cross_w(CFG)-1:0]                 near_sum;
+  logic [chg_pkg::cross_w(CFG)-1:0]                 wide_sum;
   logic [chg_pkg::COUNT_W-1:0]                      clip_count;
   logic [chg_pkg::COUNT_W-1:0]                      sat_count;
   logic                                             aborted;

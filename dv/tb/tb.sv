@@ -38,8 +38,8 @@ module tb #(
   localparam int STAT_PAIR        = 2;
   localparam int STAT_LAG         = 3;
   localparam int STAT_ALT         = 4;
-  localparam int STAT_CROSS_MINUS = 5;
-  localparam int STAT_CROSS_PLUS  = 6;
+  localparam int STAT_NEAR_SUM    = 5;
+  localparam int STAT_WIDE_SUM    = 6;
   localparam int STAT_CLIP_COUNT  = 7;
   localparam int STAT_SAT_COUNT   = 8;
   localparam int STAT_ABORTED     = 9;
@@ -435,10 +435,10 @@ module tb #(
       value = $signed(snap.far_sum[m]);
       check_snap_stat(STAT_FAR, m, $sformatf("snapshot far lane %0d", m), value);
     end
-    value = $signed(snap.cross_minus);
-    check_snap_stat(STAT_CROSS_MINUS, 0, "snapshot cross_minus", value);
-    value = $signed(snap.cross_plus);
-    check_snap_stat(STAT_CROSS_PLUS, 0, "snapshot cross_plus", value);
+    value = $signed(snap.near_sum);
+    check_snap_stat(STAT_NEAR_SUM, 0, "snapshot near_sum", value);
+    value = $signed(snap.wide_sum);
+    check_snap_stat(STAT_WIDE_SUM, 0, "snapshot wide_sum", value);
     value = {1'b0, snap.clip_count};
     check_snap_stat(STAT_CLIP_COUNT, 0, "snapshot clip_count", value);
     value = {1'b0, snap.sat_count};

@@ -436,8 +436,8 @@ module chg_error_tb #(
       next_snap.lag[m]   = pair_w(CFG)'(lag_sum[m]);
       next_snap.alt[m]   = mean_w(CFG)'(alt_sum[m]);
     end
-    next_snap.cross_minus     = cross_w(CFG)'(cross_minus);
-    next_snap.cross_plus      = cross_w(CFG)'(cross_plus);
+    next_snap.near_sum        = cross_w(CFG)'(cross_minus);
+    next_snap.wide_sum        = cross_w(CFG)'(cross_plus);
     next_snap.clip_count      = COUNT_W'(clip_count);
     next_snap.sat_count       = COUNT_W'($urandom_range(1 << (n < 24 ? n : 24)));
     next_snap.aborted         = aborted[0];
