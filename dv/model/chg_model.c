@@ -525,8 +525,8 @@ struct sums {
   long long lag[LANES_MAX];
   long long alt[LANES_MAX];
   long long far[LANES_MAX];
-  long long cross_minus;
-  long long cross_plus;
+  long long near_sum;
+  long long wide_sum;
   unsigned  clip_count;
   unsigned  sat_count;
   int       aborted;
@@ -1060,9 +1060,9 @@ static unsigned read_register(struct chg_model *m, struct reg_ref ref)
   case REG_STAT_GLOBAL:
     switch (ref.word) {
     case 0: case 1:
-      return read_split(m, m->snap.cross_minus, ref.word);
+      return read_split(m, m->snap.near_sum, ref.word);
     case 2: case 3:
-      return read_split(m, m->snap.cross_plus, ref.word);
+      return read_split(m, m->snap.wide_sum, ref.word);
     case 4:
       return m->snap.clip_count;
     case 5:
@@ -1231,7 +1231,7 @@ static void decide(struct chg_model *m, unsigned *causes)
                               (int)m->snap.clip_count,
                               m->snap.mean, m->snap.power, m->snap.pair,
                               m->snap.lag, m->snap.alt,
-                              m->snap.cross_minus, m->snap.cross_plus, k_active,
+                              m->snap.near_sum, m->snap.wide_sum, k_active,
                               m->low_power, (int)m->degen_shift, (int)m->coh_shift,
                               (int)m->mean_shift, (int)m->bfreeze_shift, (int)m->clip_limit,
                               &far, e_k, e_g, e_s, e_b, &metric);
@@ -1368,11 +1368,11 @@ static void add_sums(struct sums *total, const struct sums *part, int lanes)
     total->alt[lane]   += part->alt[lane];
     total->far[lane]   += part->far[lane];
   }
-  total->cross_minus += part->cross_minus;
-  total->cross_plus  += part->cross_plus;
-  total->clip_count  += part->clip_count;
-  total->sat_count   += part->sat_count;
-  total->aborted     |= part->aborted;
+  total->near_sum   += part->near_sum;
+  total->wide_sum   += part->wide_sum;
+  total->clip_count += part->clip_count;
+  total->sat_count  += part->sat_count;
+  total->aborted    |= part->aborted;
 }
 
 /* products of window word k (held) with word k+1 (on the stream output) */
@@ -1381,6 +1381,7 @@ static void form_products(struct chg_model *m, const struct result *word,
 {
   struct sums *p = &m->product;
   int lanes = m->lanes;
+  int lag   = m->far_lag;
   int lane;
 
   memset(p, 0, sizeof *p);
@@ -1398,13 +1399,17 @@ static void form_products(struct chg_model *m, const struct result *word,
     p->pair[lane]  = y * right;
     p->lag[lane]   = y * next->y[lane];
     p->alt[lane]   = (word->index & 1u) ? -y : y;
-    p->far[lane]   = y * (lane + m->far_lag < lanes ? word->y[lane + m->far_lag]
-                                                    : next->y[lane + m->far_lag - lanes]);
+    p->far[lane]   = y * (lane + lag < lanes ? word->y[lane + lag] : next->y[lane + lag - lanes]);
+    p->near_sum   += y * (lane + lag - 1 < lanes ? word->y[lane + lag - 1]
+                                                 : next->y[lane + lag - 1 - lanes]);
+    if (lanes > 2)
+      p->wide_sum += y * (lane + lag + 1 < lanes ? word->y[lane + lag + 1]
+                                                 : next->y[lane + lag + 1 - lanes]);
   }
-  for (lane = 0; lane < lanes - 1; lane++) {
-    p->cross_minus += (long long)word->y[lane + 1] * next->y[lane];
-    p->cross_plus  += (long long)word->y[lane] * next->y[lane + 1];
-  }
+
+  /* lane 1's lag-3 partner lies two words ahead, so lane 0 counts twice */
+  if (lanes == 2)
+    p->wide_sum = 2 * (long long)word->y[0] * next->y[1];
   p->clip_count = word->ovr != 0u;
   p->sat_count  = word->sat != 0u;
   p->aborted    = !word->valid || !next->valid;
@@ -1718,8 +1723,8 @@ long long chg_model_snap(void *handle, int stat, int lane)
   case 2:  return m->snap.pair[lane];
   case 3:  return m->snap.lag[lane];
   case 4:  return m->snap.alt[lane];
-  case 5:  return m->snap.cross_minus;
-  case 6:  return m->snap.cross_plus;
+  case 5:  return m->snap.near_sum;
+  case 6:  return m->snap.wide_sum;
   case 7:  return m->snap.clip_count;
   case 8:  return m->snap.sat_count;
   case 9:  return m->snap.aborted;

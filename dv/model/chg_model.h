@@ -11,7 +11,7 @@ extern "C" {
 
 #define CHG_MODEL_MAX_LANES 16
 #define CHG_FAR_LAG_MIN     2
-#define CHG_FAR_LAG_MAX     4
+#define CHG_FAR_LAG_MAX     3
 #define CHG_FAR_LAGS        (CHG_FAR_LAG_MAX - CHG_FAR_LAG_MIN + 1)
 
 /* model options, none of them set in the RTL comparisons */
@@ -67,7 +67,7 @@ int chg_ref_error(int lanes, int width, int coef_w,
 
 /* Far statistic of one snapshot for the second B estimate. lag is d of the
  * snapshot (0 when the estimate is not formed). held holds the lane-averaged,
- * mean-removed far sums of the last blocks of lags 2 to 4 with their block
+ * mean-removed far sums of the last blocks of lags 2 and 3 with their block
  * length log2. The former returns this block's sum and whether the far
  * estimate drove e_b. */
 struct chg_far {

@@ -851,7 +851,7 @@ static void test_block_timing(struct bench *b)
   for (lane = 0; lane < 8; lane++)
     ok &= chg_model_snap(b->model, 0, lane) == 768 && chg_model_snap(b->model, 1, lane) == 2304
        && chg_model_snap(b->model, 2, lane) == 2304 && chg_model_snap(b->model, 4, lane) == 0;
-  ok &= chg_model_snap(b->model, 5, 0) == 7 * 2304;
+  ok &= chg_model_snap(b->model, 5, 0) == 8 * 2304 && chg_model_snap(b->model, 6, 0) == 8 * 2304;
   CHECK(b, ok, "snapshot of a constant block");
 
   /* second window, far lag 3 */

@@ -41,8 +41,8 @@ import "DPI-C" function void    chg_model_outputs(input chandle model,
 import "DPI-C" function int     chg_model_bank(input chandle model, input int bank, input int lane,
                                                input int field);
 
-// stat 0 mean, 1 power, 2 pair, 3 lag, 4 alt (per lane); 5 cross_minus,
-// 6 cross_plus, 7 clip_count, 8 sat_count, 9 aborted, 10 enabled, 11 block_log2
+// stat 0 mean, 1 power, 2 pair, 3 lag, 4 alt (per lane); 5 near_sum,
+// 6 wide_sum, 7 clip_count, 8 sat_count, 9 aborted, 10 enabled, 11 block_log2
 import "DPI-C" function longint chg_model_snap(input chandle model, input int stat, input int lane);
 
 // the cycle in which a new snapshot is first visible
