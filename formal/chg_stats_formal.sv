@@ -19,11 +19,10 @@ module chg_stats_formal (
 
   localparam int LANES = CFG.lanes;
   localparam int W = CFG.width;
-  localparam int CROSS_TERMS = LANES - 1;
   localparam int MEAN_W = mean_w(CFG);
   localparam int POWER_W = power_w(CFG);
   localparam int PAIR_W = pair_w(CFG);
-  localparam int CROSS_W = cross_w(CFG);
+  localparam int SUM_W = cross_w(CFG);
   localparam int WIDE_W = 64;
 
   typedef logic signed [WIDE_W-1:0] wide_t;
@@ -31,7 +30,7 @@ module chg_stats_formal (
   localparam wide_t BOUND_WORDS = wide_t'(1) << BLOCK_LOG2_MAX;
   localparam wide_t BOUND_SAMPLE = wide_t'(1) << (W - 1);
   localparam wide_t BOUND_PRODUCT = wide_t'(1) << (2 * W - 2);
-  localparam wide_t BOUND_CROSS = wide_t'(CROSS_TERMS) * BOUND_PRODUCT;
+  localparam wide_t BOUND_SUM = wide_t'(LANES) * BOUND_PRODUCT;
 
   input logic          clk;
   input logic          rst_n;
@@ -65,12 +64,12 @@ module chg_stats_formal (
 
   logic        reset_seen = 1'b0;
   logic [25:0] words;
-  logic [25:0] cross_words;
+  logic [25:0] sum_words;
   logic        adding;
-  logic        cross_adding;
+  logic        sum_adding;
 
   assign adding = u_stats.term_acc && !u_stats.window_done;
-  assign cross_adding = u_stats.node_acc && !u_stats.window_done;
+  assign sum_adding = u_stats.node_acc && !u_stats.window_done;
 
   always_ff @(posedge clk) begin
     reset_seen <= reset_seen || !rst_n;
@@ -86,14 +85,14 @@ module chg_stats_formal (
     end
   end
 
-  // cross sums run one stage behind the lane sums
+  // all-lane sums run one stage behind the lane sums
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cross_words <= '0;
+      sum_words <= '0;
     end else if (u_stats.window_done) begin
-      cross_words <= '0;
+      sum_words <= '0;
     end else if (u_stats.node_acc) begin
-      cross_words <= cross_words + 1'b1;
+      sum_words <= sum_words + 1'b1;
     end
   end
 
@@ -106,7 +105,7 @@ module chg_stats_formal (
   always_comb begin
     e_reset_first : assume (reset_seen || !rst_n);
     e_longest_block : assume (!adding || wide_t'(words) < BOUND_WORDS);
-    e_longest_cross : assume (!cross_adding || wide_t'(cross_words) < BOUND_WORDS);
+    e_longest_sum : assume (!sum_adding || wide_t'(sum_words) < BOUND_WORDS);
   end
 
   // ==========================================================================
@@ -131,13 +130,13 @@ module chg_stats_formal (
       bounded &= in_bound(wide_t'($signed(u_stats.lag_total[lane])), BOUND_PRODUCT, count);
       bounded &= in_bound(wide_t'($signed(u_stats.far_total[lane])), BOUND_PRODUCT, count);
     end
-    bounded &= (wide_t'(cross_words) <= BOUND_WORDS);
-    bounded &= in_bound(wide_t'($signed(u_stats.minus_total)), BOUND_CROSS, wide_t'(cross_words));
-    bounded &= in_bound(wide_t'($signed(u_stats.plus_total)), BOUND_CROSS, wide_t'(cross_words));
+    bounded &= (wide_t'(sum_words) <= BOUND_WORDS);
+    bounded &= in_bound(wide_t'($signed(u_stats.near_total)), BOUND_SUM, wide_t'(sum_words));
+    bounded &= in_bound(wide_t'($signed(u_stats.wide_total)), BOUND_SUM, wide_t'(sum_words));
     // group sums are not reset, and count only once they are accumulated
-    for (int node = 0; node < u_stats.CROSS_NODES; node++) begin
-      bounded &= !u_stats.node_acc || in_bound(wide_t'(u_stats.node_minus[node]), BOUND_CROSS, 1);
-      bounded &= !u_stats.node_acc || in_bound(wide_t'(u_stats.node_plus[node]), BOUND_CROSS, 1);
+    for (int node = 0; node < u_stats.SUM_NODES; node++) begin
+      bounded &= !u_stats.node_acc || in_bound(wide_t'(u_stats.node_near[node]), BOUND_SUM, 1);
+      bounded &= !u_stats.node_acc || in_bound(wide_t'(u_stats.node_wide[node]), BOUND_SUM, 1);
     end
     bounded &= (wide_t'(u_stats.clip_sum) <= count) && (wide_t'(u_stats.sat_sum) <= count);
   end
@@ -147,7 +146,7 @@ module chg_stats_formal (
   localparam logic BOUND_FITS = BOUND_WORDS * BOUND_SAMPLE < (wide_t'(1) << (MEAN_W - 1))
       && BOUND_WORDS * BOUND_PRODUCT < (wide_t'(1) << POWER_W)
       && BOUND_WORDS * BOUND_PRODUCT < (wide_t'(1) << (PAIR_W - 1))
-      && BOUND_WORDS * BOUND_CROSS < (wide_t'(1) << (CROSS_W - 1))
+      && BOUND_WORDS * BOUND_SUM < (wide_t'(1) << (SUM_W - 1))
       && BOUND_WORDS < (wide_t'(1) << COUNT_W);
 
   always_comb begin
