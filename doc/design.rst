@@ -172,30 +172,37 @@ together with its tags. For every window word k it forms products of word k
 with word k+1, never with word k-1. The word after the last window word is a
 guard word filtered by the same bank. An invalid word enters the sums as
 zeros, because its D7 register is zero. Let y[m] be lane m of word k and y'[m]
-lane m of word k+1.
+lane m of word k+1. A lane position p at or past LANES stands for lane
+p - LANES of word k+1, so y[m+j] with m + j >= LANES is y'[m+j-LANES].
 
-==============  =========================================  =============  ======
-Accumulator     Sum over the window words                  Width          Sign
-==============  =========================================  =============  ======
-mean[m]         y[m]                                       W + 25         signed
-power[m]        y[m]^2                                     2W + 23        unsigned
-pair[m]         y[m]*y[m+1], for m = LANES-1 y[m]*y'[0]    2W + 24        signed
-lag[m]          y[m]*y'[m]                                 2W + 24        signed
-alt[m]          y[m] on even window words, -y[m] on odd    W + 25         signed
-far[m]          y[m]*y[m+d], lane m+d-LANES of word k+1    2W + 24        signed
-                when m+d >= LANES
-cross_minus     sum over m = 0..LANES-2 of y[m+1]*y'[m]    2W + 24 + LB   signed
-cross_plus      sum over m = 0..LANES-2 of y[m]*y'[m+1]    2W + 24 + LB   signed
-==============  =========================================  =============  ======
+The accumulators are listed below.
 
-The window's first word is even (index 0). cross_minus and cross_plus are
-products at full-rate lags LANES-1 and LANES+1, summed over LANES-1 lane
-positions. With two lanes they each have one term.
+==============  ==========================================  =============  ======
+Accumulator     Sum over the window words                   Width          Sign
+==============  ==========================================  =============  ======
+mean[m]         y[m]                                        W + 25         signed
+power[m]        y[m]^2                                      2W + 23        unsigned
+pair[m]         y[m]*y[m+1]                                 2W + 24        signed
+lag[m]          y[m]*y'[m]                                  2W + 24        signed
+alt[m]          y[m] on even window words, -y[m] on odd     W + 25         signed
+far[m]          y[m]*y[m+d]                                 2W + 24        signed
+near_sum        sum over m = 0..LANES-1 of y[m]*y[m+d-1]    2W + 24 + LB   signed
+wide_sum        sum over m = 0..LANES-1 of y[m]*y[m+d+1]    2W + 24 + LB   signed
+==============  ==========================================  =============  ======
 
-far[m] is the product at the full-rate lag d, which is fixed for a window and
-steps through 2, 3 and 4 on successive windows (after 4 comes 2). The lag
-moves on when the snapshot is taken, and the first window after reset uses
-d = 2. With two lanes d stays at 2, where far[m] equals lag[m].
+The window's first word is even (index 0).
+
+far[m] is the product at the full-rate lag d, which is fixed for a window.
+The first window after reset uses d = 2, and d alternates between 2 and 3 on
+successive windows. The lag moves on when the snapshot is taken. near_sum
+and wide_sum are the all-lane sums at the lags either side of d, so a lag-2
+window gives the lag-1 and lag-3 sums and a lag-3 window the lag-2 and lag-4
+sums. Every product pairs word k with word k+1 at most.
+
+With two lanes d stays at 2, where far[m] equals lag[m] and near_sum is the
+lag-1 sum over both lanes. Lane 1's lag-3 partner lies two words ahead,
+beyond the guard word that the aborted flag covers, so wide_sum takes only
+lane 0 and counts it twice (2*y[0]*y'[1] per word).
 
 The engine also keeps three block values:
 
@@ -205,26 +212,51 @@ The engine also keeps three block values:
   (25 bits),
 * aborted, set when a window word or the word after the window is invalid.
 
-The widths hold full scale at N = 2^24, so the sums cannot overflow.
+The widths hold full scale at N = 2^24, so the sums cannot overflow. The
+overflow proof (``make formal-chg_stats``) shows this for every accumulator
+on the b2w8c14 build.
 
 4.2 Snapshot
 ------------
 
-The multiply and the accumulate are separate pipeline stages. The cross
-products of a word are first added in groups of up to four in a stage of
-their own, so each cross accumulator takes at most four group sums per word
-and runs one clock behind the lane accumulators. Once the last group sums of
-a window have been accumulated, on the next clock every accumulator is
-copied to the snapshot and cleared, and ``snap_valid`` pulses.
-The snapshot also records the block's enable and n as sampled at its block
-start, and the lag d of far[m]. It stays unchanged until the next window
-ends. Let T be the cycle in which the last window word is on the stream output. The word after it is
-there in T+1, the products of the last word are registered at the end of
-T+1, the lane sums and the cross group sums are formed at the end of T+2,
-the cross sums are accumulated at the end of T+3, and the snapshot is loaded
-at the end of T+4. ``snap_valid`` is high in cycle T+5, the first cycle in
-which the new snapshot is visible. The delay is the same for every build
-(``SNAP_DELAY`` = 5 in ``chg_pkg``).
+The multiply and the accumulate are separate pipeline stages. The products
+of near_sum and wide_sum are first added in groups of up to four in a stage
+of their own, so each all-lane accumulator takes at most four group sums per
+word and runs one clock behind the lane accumulators. Once the last group
+sums of a window have been accumulated, on the next clock every accumulator
+is copied to the snapshot and cleared, and ``snap_valid`` pulses. The
+snapshot also records the block's enable and n as sampled at its block
+start, and the lag d of the window. It stays unchanged until the next window
+ends.
+
+Let T be the cycle in which the last window word is on the stream output.
+The word after it is there in T+1, the products of the last word are
+registered at the end of T+1, the lane sums and the group sums are formed at
+the end of T+2, the all-lane sums are accumulated at the end of T+3, and the
+snapshot is loaded at the end of T+4. ``snap_valid`` is high in cycle T+5,
+the first cycle in which the new snapshot is visible. The delay is the same
+for every build (``SNAP_DELAY`` = 5 in ``chg_pkg``).
+
+4.3 Multipliers
+---------------
+
+Each word takes one W by W product per lane for power, pair, lag and far.
+The all-lane sums need LANES products each, but a lag-2 window's near_sum is
+the sum of the pair products and a four-lane lag-3 window's wide_sum is the
+sum of the lag products. Those sums select the existing products. One set of
+flank multipliers forms lag 3 in lag-2 windows and lag 2 in lag-3 windows. A
+second set forms lag 4 beyond four lanes. With two lanes the flank set has a
+single multiplier (y[0]*y'[1]). The multiplier count of each lane count is
+given below.
+
+=====  ========  =====  =====  =====
+LANES  Per lane  Flank  Lag 4  Total
+=====  ========  =====  =====  =====
+2      8         1      0      9
+4      16        4      0      20
+8      32        8      8      48
+16     64        16     16     96
+=====  ========  =====  =====  =====
 
 5. Per-block processing
 =======================

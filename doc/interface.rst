@@ -375,21 +375,22 @@ next commit. CLAMP_FORCE shows the clamps in force.
 5.12 Statistics (0x100 and 0x400, RO)
 -------------------------------------
 
-The statistics registers show the snapshot of the last window. The block
-values are given below.
+The statistics registers show the snapshot of the last window. near_sum and
+wide_sum are the all-lane sums at lags d - 1 and d + 1 (design
+specification, section 4.1). The block values are given below.
 
 =======  ================  ==================================================
 Address  Name              Contents
 =======  ================  ==================================================
-0x100    CROSS_MINUS_LO    bits 31:0
-0x104    CROSS_MINUS_HI    upper bits, sign-extended
-0x108    CROSS_PLUS_LO     bits 31:0
-0x10C    CROSS_PLUS_HI     upper bits, sign-extended
+0x100    NEAR_SUM_LO       near_sum bits 31:0
+0x104    NEAR_SUM_HI       near_sum upper bits, sign-extended
+0x108    WIDE_SUM_LO       wide_sum bits 31:0
+0x10C    WIDE_SUM_HI       wide_sum upper bits, sign-extended
 0x110    CLIP_COUNT        window words with an input overrange bit
 0x114    SAT_COUNT         window words with a saturated lane
 0x118    SNAP_INFO         bit 0 aborted, bit 1 enabled, 12:8 n,
                            bit 16 a snapshot has been taken since reset,
-                           26:24 lag d of far
+                           25:24 lag d of the window (2 or 3)
 =======  ================  ==================================================
 
 Lane m's values start at 0x400 + 0x40*m. The offsets below each hold the low

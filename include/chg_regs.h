@@ -199,10 +199,10 @@
  * Statistics
  * ============================================================================ */
 
-#define CHG_STAT_CROSS_MINUS_LO     0x100u
-#define CHG_STAT_CROSS_MINUS_HI     0x104u
-#define CHG_STAT_CROSS_PLUS_LO      0x108u
-#define CHG_STAT_CROSS_PLUS_HI      0x10Cu
+#define CHG_STAT_NEAR_SUM_LO        0x100u
+#define CHG_STAT_NEAR_SUM_HI        0x104u
+#define CHG_STAT_WIDE_SUM_LO        0x108u
+#define CHG_STAT_WIDE_SUM_HI        0x10Cu
 #define CHG_STAT_CLIP_COUNT         0x110u
 #define CHG_STAT_SAT_COUNT          0x114u
 #define CHG_STAT_SNAP_INFO          0x118u
@@ -213,7 +213,7 @@
 #define CHG_SNAP_INFO_LOG2_MASK     0x00001F00u
 #define CHG_SNAP_INFO_TAKEN         0x00010000u
 #define CHG_SNAP_INFO_FAR_LAG_SHIFT 24
-#define CHG_SNAP_INFO_FAR_LAG_MASK  0x07000000u
+#define CHG_SNAP_INFO_FAR_LAG_MASK  0x03000000u
 
 /* per-lane statistics, each a low and a high word */
 #define CHG_STAT_MEAN               0u
