@@ -21,6 +21,7 @@
 #define CHG_QUAL                    0x024u
 #define CHG_CLIP_LIMIT              0x028u
 #define CHG_GUARD                   0x02Cu
+#define CHG_FREEZE                  0x030u
 #define CHG_GEAR_ACQ                0x040u
 #define CHG_GEAR_TRK                0x060u
 #define CHG_COUNTERS                0x080u
@@ -92,11 +93,11 @@
 #define CHG_VERDICT_REASONS_MASK    0x0000003Fu
 #define CHG_VERDICT_QUALIFIED       0x00000040u
 #define CHG_VERDICT_B_FREEZE        0x00000080u
-#define CHG_VERDICT_D_NEGATIVE      0x00000100u
+#define CHG_VERDICT_S_FREEZE        0x00000100u
 #define CHG_VERDICT_GOOD            0x00000200u
 #define CHG_VERDICT_REVERT          0x00000400u
 #define CHG_VERDICT_VALID           0x00000800u
-#define CHG_VERDICT_B_FAR           0x00001000u
+#define CHG_VERDICT_B_ALT_HOLD      0x00001000u
 
 /* QUAL */
 #define CHG_QUAL_LOW_POWER_SHIFT    0
@@ -114,10 +115,18 @@
 /* GUARD */
 #define CHG_GUARD_REVERT_COUNT_SHIFT   0
 #define CHG_GUARD_REVERT_COUNT_MASK    0x0000000Fu
-#define CHG_GUARD_BFREEZE_SHIFT_SHIFT  8
-#define CHG_GUARD_BFREEZE_SHIFT_MASK   0x00001F00u
 #define CHG_GUARD_ACQ_UPDATES_SHIFT    16
 #define CHG_GUARD_ACQ_UPDATES_MASK     0xFFFF0000u
+
+/* FREEZE */
+#define CHG_FREEZE_B_DET_SHIFT      0
+#define CHG_FREEZE_B_DET_MASK       0x0000001Fu
+#define CHG_FREEZE_B_SENS_SHIFT     8
+#define CHG_FREEZE_B_SENS_MASK      0x00001F00u
+#define CHG_FREEZE_S_SENS_SHIFT     16
+#define CHG_FREEZE_S_SENS_MASK      0x001F0000u
+#define CHG_FREEZE_ALT_SHIFT        24
+#define CHG_FREEZE_ALT_MASK         0x1F000000u
 
 /* gear words, offsets from CHG_GEAR_ACQ or CHG_GEAR_TRK */
 #define CHG_GEAR_BLOCK              0x00u
@@ -199,10 +208,10 @@
  * Statistics
  * ============================================================================ */
 
-#define CHG_STAT_CROSS_MINUS_LO     0x100u
-#define CHG_STAT_CROSS_MINUS_HI     0x104u
-#define CHG_STAT_CROSS_PLUS_LO      0x108u
-#define CHG_STAT_CROSS_PLUS_HI      0x10Cu
+#define CHG_STAT_NEAR_SUM_LO        0x100u
+#define CHG_STAT_NEAR_SUM_HI        0x104u
+#define CHG_STAT_WIDE_SUM_LO        0x108u
+#define CHG_STAT_WIDE_SUM_HI        0x10Cu
 #define CHG_STAT_CLIP_COUNT         0x110u
 #define CHG_STAT_SAT_COUNT          0x114u
 #define CHG_STAT_SNAP_INFO          0x118u

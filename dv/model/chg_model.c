@@ -13,10 +13,12 @@ __extension__ typedef __int128 wide_t;
 #define LANES_MAX             CHG_MODEL_MAX_LANES
 #define FIELDS                4
 #define GUARD_WORDS           128u
-#define SEQ_EXTRA             32
+#define SEQ_EXTRA             52
 #define SNAP_DELAY            5
 #define HOLD_EXTRA            3
 #define MEAN_FRAC             4
+#define G_SHIFT               5
+#define S_SHIFT               6
 #define Q_TOP                 31
 #define BAD_RUN_MAX           15u
 #define UPDATES_MAX           0xFFFFu
@@ -172,8 +174,8 @@ struct normalizer {
   int err_w;
 };
 
-/* Without block power every normalized value is zero, which also clears D,
- * b_freeze, d_negative and the errors built from them. */
+/* Without block power every normalized value is zero, which also clears the
+ * weights, the normalizers, the freezes and the errors built from them. */
 static wide_t normalize(const struct normalizer *norm, wide_t value)
 {
   if (!norm->valid)
@@ -186,42 +188,86 @@ static int degenerate(wide_t total, wide_t lagged, int shift)
   return total - magnitude_of(lagged) < shift_down(total, shift);
 }
 
-int chg_ref_error_far(int lanes, int width, int coef_w,
-                      int block_log2, int enabled, int aborted, int clip_count,
-                      const long long *mean, const long long *power,
-                      const long long *pair, const long long *lag,
-                      const long long *alt,
-                      long long cross_minus, long long cross_plus,
-                      const int *k_active,
-                      int low_power, int degen_shift, int coh_shift,
-                      int mean_shift, int bfreeze_shift, int clip_limit,
-                      struct chg_far *far,
-                      int *e_k, int *e_g, int *e_s, int *e_b,
-                      long long *metric)
+/* product of two normalized values, back to EF fraction bits */
+static wide_t product(wide_t a, wide_t b, int frac, int bits)
+{
+  return sat_symmetric(trunc_shift(a * b, frac), bits);
+}
+
+/* mean-removed all-lane sum at lane distance span */
+static wide_t lane_average(wide_t sum, const wide_t *mu, int lanes, int span, int n, int lane_bits)
+{
+  wide_t means = 0;
+  int    m;
+
+  for (m = 0; m < lanes; m++)
+    means += shift_up(mu[m] * mu[(m + span) % lanes], n - 2 * MEAN_FRAC);
+  return shift_down(sum - means, lane_bits);
+}
+
+/* Entries of the normal matrix between field of lane m and other of lane
+ * m + k, by k. Pair products reach one lane, far products d lanes, and the
+ * skew of the second lane enters with the opposite sign. */
+static void normal_entries(wide_t cross[3][FIELDS][FIELDS], const int *sense, int field,
+                           int other, int lanes, int d, wide_t *entry)
+{
+  int same = sense[field] * sense[other];
+
+  memset(entry, 0, LANES_MAX * sizeof *entry);
+  entry[0] += cross[0][field][other] + (1 + same) * (cross[1][field][other]
+                                                     + cross[2][field][other]);
+  entry[1 % lanes]           += sense[other] * cross[1][field][other];
+  entry[lanes - 1]           += sense[field] * cross[1][field][other];
+  entry[d % lanes]           += sense[other] * cross[2][field][other];
+  entry[(lanes - d) % lanes] += sense[field] * cross[2][field][other];
+}
+
+int chg_ref_error(int lanes, int width, int coef_w,
+                  int block_log2, int far_lag, int enabled, int aborted, int clip_count,
+                  const long long *mean, const long long *power,
+                  const long long *pair, const long long *lag,
+                  const long long *alt, const long long *far,
+                  long long near_sum, long long wide_sum,
+                  const int *k_active,
+                  int low_power, int degen_shift, int coh_shift,
+                  int mean_shift, int clip_limit,
+                  int b_det_shift, int b_sens_shift, int s_sens_shift, int alt_shift,
+                  int *e_k, int *e_g, int *e_s, int *e_b, int *shift,
+                  long long *metric)
 {
   int    lane_bits = log2_of(lanes);
   int    err_frac  = coef_w + 4;
   int    err_w     = coef_w + 7;
+  int    weight_w  = err_w + 1;
+  int    prod_w    = err_frac + 8;
+  int    det_w     = err_frac + 22;
+  int    grad_w    = err_w + 4;
   int    k_frac    = coef_w - width + 4;
   int    n         = block_log2;
+  int    d         = lanes > 2 ? far_lag : 2;
+  int    two       = lanes == 2;
   wide_t mu[LANES_MAX];
   wide_t pw[LANES_MAX];
   wide_t lg[LANES_MAX];
   wide_t pr[LANES_MAX];
-  wide_t cp[LANES_MAX];
+  wide_t fr[LANES_MAX];
   wide_t sum_pw = 0, sum_power = 0, sum_lg = 0, sum_lag = 0;
-  wide_t sum_pr = 0, sum_mean = 0, sum_cp = 0;
-  wide_t p, p_raw, a_lag, a_pair, a_mean, cross;
-  wide_t n_p, n_l, n_r, n_x, d, threshold;
+  wide_t sum_pr = 0, sum_fr = 0, sum_mean = 0;
+  wide_t p, p_raw, a_pair, a_far, a_mean;
+  wide_t r0, r1, r2, rd, rn, rw;
+  wide_t w_gp, w_g1, w_gd, w_s1, w_sd, w_bp, w_b1, w_bd;
+  wide_t weight[3][FIELDS];
+  wide_t cross[3][FIELDS][FIELDS];
+  wide_t entry[LANES_MAX];
+  wide_t row_b = 0;
+  wide_t h_g, h_b, h_gb, p2, det, s_gain;
   wide_t total_metric = 0;
   struct normalizer norm;
   int    reasons = 0;
-  int    qualified, b_freeze, d_negative;
-  int    m;
-  int    span = far && lanes > 2 ? far->lag : 0;
-  int    use_far = 0;
-  wide_t zr[LANES_MAX];
-  wide_t sum_zr = 0, a_far = 0, n_z = 0, d_far = 0;
+  int    qualified, b_freeze, s_freeze, alt_hold;
+  int    sense[FIELDS] = { 0, 1, -1, 1 };
+  int    m, field, other, group, index;
+  static const int pairs[][2] = { { 1, 1 }, { 1, 3 }, { 2, 3 }, { 3, 3 } };
 
   /* mean removal */
   for (m = 0; m < lanes; m++)
@@ -230,95 +276,109 @@ int chg_ref_error_far(int lanes, int width, int coef_w,
   for (m = 0; m < lanes; m++) {
     wide_t c2 = shift_up(mu[m] * mu[m], n - 2 * MEAN_FRAC);
 
-    cp[m] = shift_up(mu[m] * mu[(m + 1) % lanes], n - 2 * MEAN_FRAC);
     pw[m] = (wide_t)power[m] - c2;
     lg[m] = (wide_t)lag[m] - c2;
-    pr[m] = (wide_t)pair[m] - cp[m];
+    pr[m] = (wide_t)pair[m] - shift_up(mu[m] * mu[(m + 1) % lanes], n - 2 * MEAN_FRAC);
+    fr[m] = (wide_t)far[m] - shift_up(mu[m] * mu[(m + d) % lanes], n - 2 * MEAN_FRAC);
 
     sum_pw    += pw[m];
     sum_power += power[m];
     sum_lg    += lg[m];
     sum_lag   += lag[m];
     sum_pr    += pr[m];
+    sum_fr    += fr[m];
     sum_mean  += mean[m];
-    if (m < lanes - 1)
-      sum_cp += cp[m];
   }
 
-  /* far products, mean removed */
-  if (span) {
-    for (m = 0; m < lanes; m++) {
-      zr[m] = (wide_t)far->far[m]
-            - shift_up(mu[m] * mu[(m + span) % lanes], n - 2 * MEAN_FRAC);
-      sum_zr += zr[m];
-    }
-    a_far = shift_down(sum_zr, lane_bits);
-  }
-
-  /* pass 1 */
+  /* pass 1: lane averages */
   p      = shift_down(sum_pw, lane_bits);
   p_raw  = shift_down(sum_power, lane_bits);
-  a_lag  = shift_down(sum_lg, lane_bits);
   a_pair = shift_down(sum_pr, lane_bits);
+  a_far  = shift_down(sum_fr, lane_bits);
   a_mean = shift_down(sum_mean, lane_bits);
-  cross  = (wide_t)cross_minus + cross_plus - 2 * sum_cp;
 
   norm.valid = p > 0;
   norm.shift = norm.valid ? leading_one(p) - err_frac : 0;
   norm.err_w = err_w;
 
-  n_p = normalize(&norm, p);
-  n_l = normalize(&norm, a_lag);
-  n_r = normalize(&norm, a_pair);
-  n_x = normalize(&norm, shift_down(cross, lane_bits));
+  /* correlations R(0), R(1), R(d), R(d-1), R(d+1) and R(2) */
+  r0 = normalize(&norm, p);
+  r1 = normalize(&norm, a_pair);
+  rd = normalize(&norm, a_far);
+  rn = normalize(&norm, lane_average(near_sum, mu, lanes, d - 1, n, lane_bits));
+  rw = normalize(&norm, lane_average(wide_sum, mu, lanes, d + 1, n, lane_bits));
+  r2 = d == 2 ? rd : rn;
 
-  d = norm.valid ? shift_up(n_p * n_x, lane_bits) - 2 * (lanes - 1) * n_l * n_r : 0;
-  threshold  = ((lanes - 1) * n_p * n_p) >> bfreeze_shift;
+  /* gradient weights; at two lanes the pair sums of G and B and the far
+   * difference of S cancel between the lanes */
+  w_gp = sat_symmetric(2 * r0, weight_w);
+  w_g1 = two ? 0 : r1;
+  w_gd = rd;
+  w_s1 = sat_symmetric(r0 - r2, weight_w);
+  w_sd = two ? 0 : sat_symmetric(rn - rw, weight_w);
+  w_bp = sat_symmetric(4 * r1, weight_w);
+  w_b1 = two ? 0 : sat_symmetric(r0 + r2, weight_w);
+  w_bd = sat_symmetric(rn + rw, weight_w);
 
-  /* far estimate: D_far = P*(R(d-1) + R(d+1)) - 2*R(1)*R(d), figures of
-   * other lags taken from the held sums of earlier blocks */
-  if (span && norm.valid) {
-    wide_t figure[CHG_FAR_LAG_MAX + 2];
-    int    have = 1;
-    int    k;
-
-    for (k = 0; k <= CHG_FAR_LAG_MAX + 1; k++)
-      figure[k] = 0;
-    figure[0] = n_p;
-    figure[1] = n_r;
-    for (k = CHG_FAR_LAG_MIN; k <= CHG_FAR_LAG_MAX; k++) {
-      int slot = k - CHG_FAR_LAG_MIN;
-
-      if (k == span)
-        continue;
-      if (k != span - 1 && k != span + 1)
-        continue;
-      if (!far->held_valid[slot]) {
-        have = 0;
-        continue;
-      }
-      figure[k] = normalize(&norm, shift_down(far->held[slot], (int)far->held_log2[slot] - n));
+  /* weight products, one multiplier in turn */
+  weight[0][CHG_FIELD_G] = w_gp;
+  weight[0][CHG_FIELD_S] = 0;
+  weight[0][CHG_FIELD_B] = w_bp;
+  weight[1][CHG_FIELD_G] = w_g1;
+  weight[1][CHG_FIELD_S] = w_s1;
+  weight[1][CHG_FIELD_B] = w_b1;
+  weight[2][CHG_FIELD_G] = w_gd;
+  weight[2][CHG_FIELD_S] = w_sd;
+  weight[2][CHG_FIELD_B] = w_bd;
+  memset(cross, 0, sizeof cross);
+  cross[0][CHG_FIELD_G][CHG_FIELD_G] = product(w_gp, w_gp, err_frac, prod_w);
+  cross[0][CHG_FIELD_G][CHG_FIELD_B] = product(w_gp, w_bp, err_frac, prod_w);
+  cross[0][CHG_FIELD_B][CHG_FIELD_B] = product(w_bp, w_bp, err_frac, prod_w);
+  for (group = 1; group < 3; group++)
+    for (index = 0; index < 4; index++) {
+      field = pairs[index][0];
+      other = pairs[index][1];
+      cross[group][field][other] = product(weight[group][field], weight[group][other],
+                                           err_frac, prod_w);
     }
-    n_z = normalize(&norm, a_far);
-    figure[span] = n_z;
-    if (span + 1 > CHG_FAR_LAG_MAX)
-      have = 0;
-    if (have) {
-      d_far = n_p * (figure[span - 1] + figure[span + 1]) - 2 * n_r * n_z;
-      use_far = magnitude_of(d_far) * (lanes - 1) > magnitude_of(d);
-    }
+  for (group = 0; group < 3; group++)
+    for (field = CHG_FIELD_G; field < FIELDS; field++)
+      for (other = CHG_FIELD_G; other < field; other++)
+        cross[group][field][other] = cross[group][other][field];
+
+  /* Row sum of B in the block's normal matrix, a Gershgorin bound on its
+   * loop gain, and the own-lane entries of the G and B freeze */
+  for (other = CHG_FIELD_G; other < FIELDS; other++) {
+    normal_entries(cross, sense, CHG_FIELD_B, other, lanes, d, entry);
+    for (m = 0; m < lanes; m++)
+      row_b += magnitude_of(entry[m]);
+    if (other == (int)CHG_FIELD_B)
+      h_b = entry[0];
   }
-  if (far) {
-    far->sum = a_far;
-    far->selected = use_far;
-  }
-  if (use_far) {
-    b_freeze   = magnitude_of(d_far) * (lanes - 1) < threshold;
-    d_negative = d_far < 0;
-  } else {
-    b_freeze   = norm.valid && magnitude_of(d) < threshold;
-    d_negative = norm.valid && d < 0;
-  }
+  normal_entries(cross, sense, CHG_FIELD_G, CHG_FIELD_G, lanes, d, entry);
+  h_g = entry[0];
+  normal_entries(cross, sense, CHG_FIELD_G, CHG_FIELD_B, lanes, d, entry);
+  h_gb = entry[0];
+
+  /* freezes */
+  p2   = shift_down(cross[0][CHG_FIELD_G][CHG_FIELD_G], 2);
+  det  = product(h_g, h_b, err_frac, det_w) - product(h_gb, h_gb, err_frac, det_w);
+  s_gain = product(r0, w_s1, err_frac, prod_w);
+
+  b_freeze = norm.valid &&
+             (det < shift_down(product(h_g, p2, err_frac, det_w), b_det_shift) ||
+              cross[0][CHG_FIELD_B][CHG_FIELD_B] + 2 * cross[2][CHG_FIELD_B][CHG_FIELD_B]
+              < shift_down(p2, b_sens_shift));
+  s_freeze = norm.valid && s_gain < shift_down(p2, s_sens_shift);
+  alt_hold = norm.valid &&
+             (d == 3 || cross[0][CHG_FIELD_B][CHG_FIELD_B] + 4 * cross[2][CHG_FIELD_B][CHG_FIELD_B]
+                        < shift_down(p2, alt_shift));
+
+  /* step shifts: G and S from their own error forms, B from its row sum */
+  shift[CHG_FIELD_K] = 0;
+  shift[CHG_FIELD_G] = G_SHIFT;
+  shift[CHG_FIELD_S] = s_gain > 0 ? leading_one(s_gain) - err_frac + S_SHIFT : 0;
+  shift[CHG_FIELD_B] = row_b > 0 ? leading_one(row_b) - coef_w : 0;
 
   /* qualifier */
   if (!enabled)
@@ -363,85 +423,71 @@ int chg_ref_error_far(int lanes, int width, int coef_w,
   for (m = 0; m < lanes; m++) {
     int    before = (m + lanes - 1) % lanes;
     int    after  = (m + 1) % lanes;
-    wide_t ek = sat_symmetric(trunc_shift((wide_t)mean[m] - a_mean, n - k_frac), err_w);
-    wide_t eg = normalize(&norm, pw[m] - p);
-    wide_t s  = normalize(&norm, pr[m] - pr[before]);
-    wide_t h  = normalize(&norm, pw[after] - pw[before]);
-    wide_t es = sat_symmetric(trunc_shift(n_p * s - shift_down(n_r * h, 1), err_frac), err_w);
-    wide_t a  = normalize(&norm, lg[m] - a_lag);
-    wide_t eb = sat_symmetric(trunc_shift(n_p * a - n_l * eg, err_frac), err_w);
+    int    behind = (m + lanes - d) % lanes;
+    wide_t ek  = sat_symmetric(trunc_shift((wide_t)mean[m] - a_mean, n - k_frac), err_w);
+    wide_t ep  = normalize(&norm, pw[m] - p);
+    wide_t e1p = normalize(&norm, pr[m] + pr[before] - 2 * a_pair);
+    wide_t e1m = normalize(&norm, pr[m] - pr[before]);
+    wide_t eh  = normalize(&norm, pw[after] - pw[before]);
+    wide_t edp = normalize(&norm, fr[m] + fr[behind] - 2 * a_far);
+    wide_t es  = sat_symmetric(trunc_shift(r0 * e1m - shift_down(r1 * eh, 1), err_frac), err_w);
+    wide_t gb;
 
-    if (use_far) {
-      int    ahead  = (m + span) % lanes;
-      int    behind = (m + lanes - span) % lanes;
-      wide_t v = normalize(&norm, zr[m] + zr[behind] - 2 * a_far);
-      wide_t u = normalize(&norm, 2 * pw[m] + pw[ahead] + pw[behind] - 4 * p);
-
-      eb = sat_symmetric(trunc_shift(n_p * v - shift_down(n_z * u, 1), err_frac), err_w);
-    }
+    gb = sat_symmetric(trunc_shift(w_bp * ep, err_frac) + trunc_shift(w_b1 * e1p, err_frac)
+                       + trunc_shift(w_bd * edp, err_frac), grad_w);
 
     e_k[m] = (int)ek;
-    e_g[m] = (int)eg;
+    e_g[m] = (int)ep;
     e_s[m] = (int)es;
-    e_b[m] = (int)eb;
-    total_metric += magnitude_of(ek) + magnitude_of(eg)
-                  + magnitude_of(es) + magnitude_of(eb);
+    e_b[m] = (int)gb;
+    total_metric += magnitude_of(ek) + magnitude_of(ep)
+                  + (s_freeze ? 0 : magnitude_of(es)) + (b_freeze ? 0 : magnitude_of(gb));
   }
   *metric = (long long)total_metric;
 
   return reasons
-       | (qualified  ? (int)CHG_VERDICT_QUALIFIED  : 0)
-       | (b_freeze   ? (int)CHG_VERDICT_B_FREEZE   : 0)
-       | (d_negative ? (int)CHG_VERDICT_D_NEGATIVE : 0);
-}
-
-int chg_ref_error(int lanes, int width, int coef_w,
-                  int block_log2, int enabled, int aborted, int clip_count,
-                  const long long *mean, const long long *power,
-                  const long long *pair, const long long *lag,
-                  const long long *alt,
-                  long long cross_minus, long long cross_plus,
-                  const int *k_active,
-                  int low_power, int degen_shift, int coh_shift,
-                  int mean_shift, int bfreeze_shift, int clip_limit,
-                  int *e_k, int *e_g, int *e_s, int *e_b,
-                  long long *metric)
-{
-  return chg_ref_error_far(lanes, width, coef_w, block_log2, enabled, aborted, clip_count,
-                           mean, power, pair, lag, alt, cross_minus, cross_plus, k_active,
-                           low_power, degen_shift, coh_shift, mean_shift, bfreeze_shift,
-                           clip_limit, NULL, e_k, e_g, e_s, e_b, metric);
+       | (qualified ? (int)CHG_VERDICT_QUALIFIED  : 0)
+       | (b_freeze  ? (int)CHG_VERDICT_B_FREEZE   : 0)
+       | (s_freeze  ? (int)CHG_VERDICT_S_FREEZE   : 0)
+       | (alt_hold  ? (int)CHG_VERDICT_B_ALT_HOLD : 0);
 }
 
 /* ============================================================================
  * Adaptation
  * ============================================================================ */
 
-void chg_ref_adapt_lane(int coef_w, int magnitude, int b_freeze, int d_negative,
+/* largest exponent whose power of two is at or below value, 0 below one */
+static int floor_exponent(wide_t value)
+{
+  return value > 0 ? leading_one(value) : 0;
+}
+
+void chg_ref_adapt_lane(int coef_w, int magnitude, const int *frozen, const int *shift,
                         const int *error, const int *active,
                         const int *clamp_min, const int *clamp_max,
                         const int *q_min, const int *q_max,
                         int up_run, int leak_shift,
                         int *q, int *last, int *run, int *value, int *limited)
 {
-  int run_limit = up_run == 0 ? 1 : up_run;
-  int field;
+  int       run_limit = up_run == 0 ? 1 : up_run;
+  long long top_step  = 1LL << (coef_w - 2);
+  int       field;
 
   for (field = 0; field < FIELDS; field++) {
     int       e = error[field];
-    int       dir, q_base, q_next, run_next, exponent, smaller, larger;
+    wide_t    size = magnitude_of(e);
+    int       dir, q_base, q_next, run_next, smaller, larger;
+    long long step;
     long long v;
 
     limited[field] = 0;
-    if (e == 0 || (field == (int)CHG_FIELD_B && b_freeze)) {
+    if (e == 0 || frozen[field]) {
       value[field] = active[field];
       continue;
     }
 
     /* direction */
     dir = field == (int)CHG_FIELD_K ? sign_of(e) : -sign_of(e);
-    if (field == (int)CHG_FIELD_B && d_negative)
-      dir = -dir;
 
     /* step state, q brought into the bounds of the mode first */
     q_base = q[field];
@@ -465,12 +511,24 @@ void chg_ref_adapt_lane(int coef_w, int magnitude, int b_freeze, int d_negative,
     run[field]  = run_next;
     last[field] = dir;
 
-    /* increment exponent */
-    exponent = magnitude ? leading_one(magnitude_of(e)) - q_next : q_next;
-    exponent = (int)limit(exponent, 0, coef_w - 2);
+    /* step size */
+    if (field == (int)CHG_FIELD_K) {
+      int exponent = magnitude ? leading_one(size) - q_next
+                               : (int)limit(q_next, 0, floor_exponent(size >> 1));
+
+      step = 1LL << limit(exponent, 0, coef_w - 2);
+    } else if (magnitude) {
+      step = (long long)limit((long long)sat_symmetric(trunc_shift(size, q_next + shift[field]),
+                                                       62),
+                              1, top_step);
+    } else {
+      int cap = floor_exponent(sat_symmetric(trunc_shift(size, shift[field]), 62));
+
+      step = 1LL << limit(q_next < cap ? q_next : cap, 0, coef_w - 2);
+    }
 
     /* new value */
-    v = (long long)active[field] + dir * (1LL << exponent);
+    v = (long long)active[field] + dir * step;
     if (leak_shift != 0)
       v -= sign_of(v) * ((v < 0 ? -v : v) >> leak_shift);
     value[field]   = (int)limit(v, clamp_min[field], clamp_max[field]);
@@ -525,8 +583,8 @@ struct sums {
   long long lag[LANES_MAX];
   long long alt[LANES_MAX];
   long long far[LANES_MAX];
-  long long cross_minus;
-  long long cross_plus;
+  long long near_sum;
+  long long wide_sum;
   unsigned  clip_count;
   unsigned  sat_count;
   int       aborted;
@@ -582,12 +640,6 @@ struct chg_model {
   int           snap_valid;
   int           far_lag;
   int           snap_far_lag;
-
-  /* far sums held for the second B estimate */
-  long long     far_held[CHG_FAR_LAGS];
-  int           far_held_log2[CHG_FAR_LAGS];
-  int           far_held_valid[CHG_FAR_LAGS];
-  int           far_option;
   int           last_error[FIELDS][LANES_MAX];
 
   /* sequence */
@@ -612,6 +664,8 @@ struct chg_model {
   int      run[LANES_MAX][FIELDS];
   int      carry[FIELDS];
   int      good_carry[FIELDS];
+  int      alt_carry;
+  int      good_alt_carry;
   int      gear;
   unsigned update_count;
   int      armed;
@@ -625,7 +679,10 @@ struct chg_model {
   unsigned    degen_shift;
   unsigned    coh_shift;
   unsigned    mean_shift;
-  unsigned    bfreeze_shift;
+  unsigned    b_det_shift;
+  unsigned    b_sens_shift;
+  unsigned    s_sens_shift;
+  unsigned    alt_shift;
   unsigned    clip_limit;
   unsigned    revert_count;
   unsigned    acq_updates;
@@ -685,29 +742,29 @@ static const int step_acq_base[FIELDS][3] = {
   { 2, 12, 8 },
   { 6, 11, 8 },
   { 6, 11, 7 },
-  { 0,  3, 0 }
+  { 2, 11, 7 }
 };
 
 static const int step_trk_base[FIELDS][3] = {
   { 0,  2, 2 },
   { 2,  6, 6 },
   { 3,  6, 6 },
-  { 0,  0, 0 }
+  { 0,  3, 3 }
 };
 
 /* magnitude-mode SHIFT_MIN and SHIFT_SPAN of K, G, S and B, every build */
 static const int mag_acq_reset[FIELDS][2] = {
   { 1, 3 },
-  { 5, 7 },
-  { 8, 3 },
-  { 8, 7 }
+  { 0, 7 },
+  { 0, 7 },
+  { 0, 7 }
 };
 
 static const int mag_trk_reset[FIELDS][2] = {
-  {  2, 0 },
-  { 13, 0 },
-  {  9, 0 },
-  { 16, 0 }
+  { 2, 0 },
+  { 8, 0 },
+  { 7, 0 },
+  { 8, 0 }
 };
 
 /* Every field moves with the coefficient width. The skew floor drops at 16
@@ -769,14 +826,12 @@ void chg_model_reset(void *handle)
   int lanes  = m->lanes;
   int width  = m->width;
   int coef_w = m->coef_w;
-  int option = m->far_option;
   int field;
 
   memset(m, 0, sizeof *m);
   m->lanes   = lanes;
   m->width   = width;
   m->coef_w  = coef_w;
-  m->far_option = option;
   m->far_lag = CHG_FAR_LAG_MIN;
   m->seq_len = 2 * lanes + SEQ_EXTRA + lanes + HOLD_EXTRA;
 
@@ -789,7 +844,10 @@ void chg_model_reset(void *handle)
   m->degen_shift   = 6u;
   m->coh_shift     = 4u;
   m->mean_shift    = 2u;
-  m->bfreeze_shift = 6u;
+  m->b_det_shift   = 10u;
+  m->b_sens_shift  = 10u;
+  m->s_sens_shift  = 10u;
+  m->alt_shift     = 10u;
   m->clip_limit    = 16u;
   m->revert_count  = 4u;
   m->acq_updates   = 64u;
@@ -844,6 +902,7 @@ enum reg_kind {
   REG_QUAL,
   REG_CLIP_LIMIT,
   REG_GUARD,
+  REG_FREEZE,
   REG_GEAR,
   REG_COUNTER,
   REG_CLAMP,
@@ -882,6 +941,7 @@ static struct reg_ref decode(const struct chg_model *m, unsigned addr)
   case CHG_QUAL:       ref.kind = REG_QUAL;       return ref;
   case CHG_CLIP_LIMIT: ref.kind = REG_CLIP_LIMIT; return ref;
   case CHG_GUARD:      ref.kind = REG_GUARD;      return ref;
+  case CHG_FREEZE:     ref.kind = REG_FREEZE;     return ref;
   default:             break;
   }
 
@@ -936,6 +996,7 @@ static int writable(enum reg_kind kind)
   case REG_QUAL:
   case REG_CLIP_LIMIT:
   case REG_GUARD:
+  case REG_FREEZE:
   case REG_GEAR:
   case REG_CLAMP:
   case REG_BANK_SHADOW:
@@ -1044,9 +1105,13 @@ static unsigned read_register(struct chg_model *m, struct reg_ref ref)
   case REG_CLIP_LIMIT:
     return m->clip_limit;
   case REG_GUARD:
-    return m->revert_count  << CHG_GUARD_REVERT_COUNT_SHIFT
-         | m->bfreeze_shift << CHG_GUARD_BFREEZE_SHIFT_SHIFT
-         | m->acq_updates   << CHG_GUARD_ACQ_UPDATES_SHIFT;
+    return m->revert_count << CHG_GUARD_REVERT_COUNT_SHIFT
+         | m->acq_updates  << CHG_GUARD_ACQ_UPDATES_SHIFT;
+  case REG_FREEZE:
+    return m->b_det_shift  << CHG_FREEZE_B_DET_SHIFT
+         | m->b_sens_shift << CHG_FREEZE_B_SENS_SHIFT
+         | m->s_sens_shift << CHG_FREEZE_S_SENS_SHIFT
+         | m->alt_shift    << CHG_FREEZE_ALT_SHIFT;
   case REG_GEAR:
     return read_gear(&m->gears[ref.unit], ref.word);
   case REG_COUNTER:
@@ -1060,9 +1125,9 @@ static unsigned read_register(struct chg_model *m, struct reg_ref ref)
   case REG_STAT_GLOBAL:
     switch (ref.word) {
     case 0: case 1:
-      return read_split(m, m->snap.cross_minus, ref.word);
+      return read_split(m, m->snap.near_sum, ref.word);
     case 2: case 3:
-      return read_split(m, m->snap.cross_plus, ref.word);
+      return read_split(m, m->snap.wide_sum, ref.word);
     case 4:
       return m->snap.clip_count;
     case 5:
@@ -1179,9 +1244,14 @@ static void write_register(struct chg_model *m, struct reg_ref ref, unsigned dat
     m->clip_limit = data & CHG_CLIP_LIMIT_MASK;
     break;
   case REG_GUARD:
-    m->revert_count  = (data & CHG_GUARD_REVERT_COUNT_MASK)  >> CHG_GUARD_REVERT_COUNT_SHIFT;
-    m->bfreeze_shift = (data & CHG_GUARD_BFREEZE_SHIFT_MASK) >> CHG_GUARD_BFREEZE_SHIFT_SHIFT;
-    m->acq_updates   = (data & CHG_GUARD_ACQ_UPDATES_MASK)   >> CHG_GUARD_ACQ_UPDATES_SHIFT;
+    m->revert_count = (data & CHG_GUARD_REVERT_COUNT_MASK) >> CHG_GUARD_REVERT_COUNT_SHIFT;
+    m->acq_updates  = (data & CHG_GUARD_ACQ_UPDATES_MASK)  >> CHG_GUARD_ACQ_UPDATES_SHIFT;
+    break;
+  case REG_FREEZE:
+    m->b_det_shift  = (data & CHG_FREEZE_B_DET_MASK)  >> CHG_FREEZE_B_DET_SHIFT;
+    m->b_sens_shift = (data & CHG_FREEZE_B_SENS_MASK) >> CHG_FREEZE_B_SENS_SHIFT;
+    m->s_sens_shift = (data & CHG_FREEZE_S_SENS_MASK) >> CHG_FREEZE_S_SENS_SHIFT;
+    m->alt_shift    = (data & CHG_FREEZE_ALT_MASK)    >> CHG_FREEZE_ALT_SHIFT;
     break;
   case REG_GEAR:
     write_gear(&m->gears[ref.unit], ref.word, data);
@@ -1210,31 +1280,26 @@ static void decide(struct chg_model *m, unsigned *causes)
   const struct gear *gear = &m->gears[m->gear];
   int       k_active[LANES_MAX];
   int       e_k[LANES_MAX], e_g[LANES_MAX], e_s[LANES_MAX], e_b[LANES_MAX];
+  int       shift[FIELDS];
   long long metric;
   int       verdict, qualified, b_freeze;
   int       good = 0, revert = 0;
   int       lane, reason;
-  struct chg_far far;
 
   for (lane = 0; lane < m->lanes; lane++)
     k_active[lane] = m->active[lane][CHG_FIELD_K];
 
-  memset(&far, 0, sizeof far);
-  far.lag = m->far_option && m->lanes > 2 ? m->snap_far_lag : 0;
-  far.far = m->snap.far;
-  memcpy(far.held, m->far_held, sizeof far.held);
-  memcpy(far.held_log2, m->far_held_log2, sizeof far.held_log2);
-  memcpy(far.held_valid, m->far_held_valid, sizeof far.held_valid);
-
-  verdict = chg_ref_error_far(m->lanes, m->width, m->coef_w,
-                              (int)m->snap_log2, m->snap_enabled, m->snap.aborted,
-                              (int)m->snap.clip_count,
-                              m->snap.mean, m->snap.power, m->snap.pair,
-                              m->snap.lag, m->snap.alt,
-                              m->snap.cross_minus, m->snap.cross_plus, k_active,
-                              m->low_power, (int)m->degen_shift, (int)m->coh_shift,
-                              (int)m->mean_shift, (int)m->bfreeze_shift, (int)m->clip_limit,
-                              &far, e_k, e_g, e_s, e_b, &metric);
+  verdict = chg_ref_error(m->lanes, m->width, m->coef_w,
+                          (int)m->snap_log2, m->snap_far_lag, m->snap_enabled,
+                          m->snap.aborted, (int)m->snap.clip_count,
+                          m->snap.mean, m->snap.power, m->snap.pair,
+                          m->snap.lag, m->snap.alt, m->snap.far,
+                          m->snap.near_sum, m->snap.wide_sum, k_active,
+                          m->low_power, (int)m->degen_shift, (int)m->coh_shift,
+                          (int)m->mean_shift, (int)m->clip_limit,
+                          (int)m->b_det_shift, (int)m->b_sens_shift,
+                          (int)m->s_sens_shift, (int)m->alt_shift,
+                          e_k, e_g, e_s, e_b, shift, &metric);
   qualified = (verdict & CHG_VERDICT_QUALIFIED) != 0;
   b_freeze  = (verdict & CHG_VERDICT_B_FREEZE) != 0;
   memcpy(m->last_error[CHG_FIELD_K], e_k, sizeof e_k);
@@ -1242,21 +1307,17 @@ static void decide(struct chg_model *m, unsigned *causes)
   memcpy(m->last_error[CHG_FIELD_S], e_s, sizeof e_s);
   memcpy(m->last_error[CHG_FIELD_B], e_b, sizeof e_b);
 
-  /* far sum held from qualified blocks only */
-  if (far.lag && qualified) {
-    int slot = far.lag - CHG_FAR_LAG_MIN;
-
-    m->far_held[slot]       = far.sum;
-    m->far_held_log2[slot]  = (int)m->snap_log2;
-    m->far_held_valid[slot] = 1;
-  }
-
   if (qualified) {
     int q_min[FIELDS], q_max[FIELDS];
+    int frozen[FIELDS] = { 0, 0, 0, 0 };
     int limited[FIELDS] = { 0, 0, 0, 0 };
     int active_carry[FIELDS];
+    int active_alt_carry = m->alt_carry;
+    int alt_correction = 0;
     int field;
 
+    frozen[CHG_FIELD_S] = (verdict & CHG_VERDICT_S_FREEZE) != 0;
+    frozen[CHG_FIELD_B] = b_freeze;
     for (field = 0; field < FIELDS; field++) {
       q_min[field] = (int)(m->magnitude ? gear->shift_min[field] : gear->q_min[field]);
       q_max[field] = m->magnitude ? shift_max(gear, field) : (int)gear->q_max[field];
@@ -1270,14 +1331,25 @@ static void decide(struct chg_model *m, unsigned *causes)
       error[CHG_FIELD_G] = e_g[lane];
       error[CHG_FIELD_S] = e_s[lane];
       error[CHG_FIELD_B] = e_b[lane];
-      chg_ref_adapt_lane(m->coef_w, m->magnitude, b_freeze,
-                         (verdict & CHG_VERDICT_D_NEGATIVE) != 0,
+      chg_ref_adapt_lane(m->coef_w, m->magnitude, frozen, shift,
                          error, m->active[lane], m->force_min, m->force_max,
                          q_min, q_max, (int)gear->up_run, (int)gear->leak_shift,
                          m->q[lane], m->last[lane], m->run[lane], m->shadow[lane],
                          lane_limited);
       for (field = 0; field < FIELDS; field++)
         limited[field] |= lane_limited[field];
+    }
+
+    /* alternating component of B, which the block does not observe */
+    if (verdict & CHG_VERDICT_B_ALT_HOLD) {
+      long long alt_sum = 0;
+
+      for (lane = 0; lane < m->lanes; lane++) {
+        int change = m->shadow[lane][CHG_FIELD_B] - m->active[lane][CHG_FIELD_B];
+
+        alt_sum += (lane & 1) ? -change : change;
+      }
+      alt_correction = chg_ref_hold(m->lanes, alt_sum, limited[CHG_FIELD_B], &m->alt_carry);
     }
 
     /* common-mode hold, skipped for a field that a clamp limited */
@@ -1289,9 +1361,13 @@ static void decide(struct chg_model *m, unsigned *causes)
       for (lane = 0; lane < m->lanes; lane++)
         change_sum += m->shadow[lane][field] - m->active[lane][field];
       correction = chg_ref_hold(m->lanes, change_sum, limited[field], &m->carry[field]);
-      for (lane = 0; lane < m->lanes; lane++)
-        m->shadow[lane][field] = (int)limit((long long)m->shadow[lane][field] - correction,
-                                            m->force_min[field], m->force_max[field]);
+      for (lane = 0; lane < m->lanes; lane++) {
+        long long held = (long long)m->shadow[lane][field] - correction;
+
+        if (field == (int)CHG_FIELD_B)
+          held -= (lane & 1) ? -alt_correction : alt_correction;
+        m->shadow[lane][field] = (int)limit(held, m->force_min[field], m->force_max[field]);
+      }
     }
 
     /* guard */
@@ -1299,6 +1375,7 @@ static void decide(struct chg_model *m, unsigned *causes)
       good = 1;
       memcpy(m->good, m->active, sizeof m->good);
       memcpy(m->good_carry, active_carry, sizeof m->good_carry);
+      m->good_alt_carry = active_alt_carry;
       m->armed   = 1;
       m->bad_run = 0u;
     } else if ((unsigned long long)metric > gear->revert_bound) {
@@ -1315,6 +1392,7 @@ static void decide(struct chg_model *m, unsigned *causes)
       m->bad_run      = 0u;
       m->update_count = 0u;
       memcpy(m->carry, m->good_carry, sizeof m->carry);
+      m->alt_carry = m->good_alt_carry;
       if (m->gear)
         *causes |= CHG_IRQ_GEAR_CHANGE;
       enter_gear(m, 0);
@@ -1347,7 +1425,6 @@ static void decide(struct chg_model *m, unsigned *causes)
   m->verdict = (unsigned)verdict
              | (good   ? CHG_VERDICT_GOOD   : 0u)
              | (revert ? CHG_VERDICT_REVERT : 0u)
-             | (far.selected ? CHG_VERDICT_B_FAR : 0u)
              | CHG_VERDICT_VALID;
   m->metric = (unsigned long long)metric > 0xFFFFFFFFull ? 0xFFFFFFFFu : (unsigned)metric;
 }
@@ -1368,11 +1445,18 @@ static void add_sums(struct sums *total, const struct sums *part, int lanes)
     total->alt[lane]   += part->alt[lane];
     total->far[lane]   += part->far[lane];
   }
-  total->cross_minus += part->cross_minus;
-  total->cross_plus  += part->cross_plus;
+  total->near_sum   += part->near_sum;
+  total->wide_sum   += part->wide_sum;
   total->clip_count  += part->clip_count;
   total->sat_count   += part->sat_count;
   total->aborted     |= part->aborted;
+}
+
+/* lane position of word k, positions past the last lane taken from word k+1 */
+static long long ahead(const struct result *word, const struct result *next, int lanes,
+                       int position)
+{
+  return position < lanes ? word->y[position] : next->y[position - lanes];
 }
 
 /* products of window word k (held) with word k+1 (on the stream output) */
@@ -1381,6 +1465,7 @@ static void form_products(struct chg_model *m, const struct result *word,
 {
   struct sums *p = &m->product;
   int lanes = m->lanes;
+  int d     = m->far_lag;
   int lane;
 
   memset(p, 0, sizeof *p);
@@ -1390,20 +1475,24 @@ static void form_products(struct chg_model *m, const struct result *word,
     return;
 
   for (lane = 0; lane < lanes; lane++) {
-    long long y     = word->y[lane];
-    long long right = lane < lanes - 1 ? word->y[lane + 1] : next->y[0];
+    long long y = word->y[lane];
 
     p->mean[lane]  = y;
     p->power[lane] = y * y;
-    p->pair[lane]  = y * right;
+    p->pair[lane]  = y * ahead(word, next, lanes, lane + 1);
     p->lag[lane]   = y * next->y[lane];
     p->alt[lane]   = (word->index & 1u) ? -y : y;
-    p->far[lane]   = y * (lane + m->far_lag < lanes ? word->y[lane + m->far_lag]
-                                                    : next->y[lane + m->far_lag - lanes]);
+    p->far[lane]   = y * ahead(word, next, lanes, lane + d);
+    p->near_sum   += y * ahead(word, next, lanes, lane + d - 1);
   }
-  for (lane = 0; lane < lanes - 1; lane++) {
-    p->cross_minus += (long long)word->y[lane + 1] * next->y[lane];
-    p->cross_plus  += (long long)word->y[lane] * next->y[lane + 1];
+
+  /* Lane 1's partner at lag 3 lies two words ahead at two lanes, so lane 0's
+   * product stands for both. */
+  if (lanes == 2) {
+    p->wide_sum = 2 * (long long)word->y[0] * next->y[1];
+  } else {
+    for (lane = 0; lane < lanes; lane++)
+      p->wide_sum += (long long)word->y[lane] * ahead(word, next, lanes, lane + d + 1);
   }
   p->clip_count = word->ovr != 0u;
   p->sat_count  = word->sat != 0u;
@@ -1562,6 +1651,8 @@ static void after_swap(struct chg_model *m, int commit, unsigned *causes)
   m->update_count = 0u;
   memset(m->carry, 0, sizeof m->carry);
   memset(m->good_carry, 0, sizeof m->good_carry);
+  m->alt_carry      = 0;
+  m->good_alt_carry = 0;
   enter_gear(m, 0);
 }
 
@@ -1718,8 +1809,8 @@ long long chg_model_snap(void *handle, int stat, int lane)
   case 2:  return m->snap.pair[lane];
   case 3:  return m->snap.lag[lane];
   case 4:  return m->snap.alt[lane];
-  case 5:  return m->snap.cross_minus;
-  case 6:  return m->snap.cross_plus;
+  case 5:  return m->snap.near_sum;
+  case 6:  return m->snap.wide_sum;
   case 7:  return m->snap.clip_count;
   case 8:  return m->snap.sat_count;
   case 9:  return m->snap.aborted;
@@ -1760,14 +1851,6 @@ int chg_model_state(void *handle, int what)
   case 7:  return (int)m->index;
   default: return 0;
   }
-}
-
-void chg_model_option(void *handle, int option, int value)
-{
-  struct chg_model *m = (struct chg_model *)handle;
-
-  if (option == CHG_MODEL_OPT_FAR)
-    m->far_option = value != 0;
 }
 
 int chg_model_error(void *handle, int field, int lane)

@@ -11,11 +11,7 @@ extern "C" {
 
 #define CHG_MODEL_MAX_LANES 16
 #define CHG_FAR_LAG_MIN     2
-#define CHG_FAR_LAG_MAX     4
-#define CHG_FAR_LAGS        (CHG_FAR_LAG_MAX - CHG_FAR_LAG_MIN + 1)
-
-/* model options, none of them set in the RTL comparisons */
-#define CHG_MODEL_OPT_FAR   0
+#define CHG_FAR_LAG_MAX     3
 
 /* ============================================================================
  * Cycle model
@@ -37,7 +33,6 @@ long long chg_model_snap(void *model, int stat, int lane);
 int       chg_model_snap_valid(void *model);
 int       chg_model_swap_done(void *model);
 int       chg_model_state(void *model, int what);
-void      chg_model_option(void *model, int option, int value);
 int       chg_model_error(void *model, int field, int lane);
 
 /* ============================================================================
@@ -50,55 +45,31 @@ int chg_ref_lane_fir(int width, int coef_w, int x_prev, int x, int x_next,
                      int k, int g, int s, int b, int *sat);
 
 /* Error former on one snapshot. Returns the verdict in the layout of the
- * VERDICT register bits 8:0 (reasons, qualified, b_freeze, d_negative) and
- * fills the per-lane errors and the guard metric. k_active holds K of the
- * active bank per lane. */
+ * VERDICT register bits 12:0 (reasons, qualified, freezes, alternating B
+ * hold; good, revert and valid left clear) and fills the per-lane errors
+ * (e_k and the gradients of G, S and B), the step shift of each field (L(h')
+ * - COEF_W, 0 for K) and the guard metric. far_lag is d of the snapshot and
+ * k_active holds K of the active bank per lane. */
 int chg_ref_error(int lanes, int width, int coef_w,
-                  int block_log2, int enabled, int aborted, int clip_count,
+                  int block_log2, int far_lag, int enabled, int aborted, int clip_count,
                   const long long *mean, const long long *power,
                   const long long *pair, const long long *lag,
-                  const long long *alt,
-                  long long cross_minus, long long cross_plus,
+                  const long long *alt, const long long *far,
+                  long long near_sum, long long wide_sum,
                   const int *k_active,
                   int low_power, int degen_shift, int coh_shift,
-                  int mean_shift, int bfreeze_shift, int clip_limit,
-                  int *e_k, int *e_g, int *e_s, int *e_b,
+                  int mean_shift, int clip_limit,
+                  int b_det_shift, int b_sens_shift, int s_sens_shift, int alt_shift,
+                  int *e_k, int *e_g, int *e_s, int *e_b, int *shift,
                   long long *metric);
 
-/* Far statistic of one snapshot for the second B estimate. lag is d of the
- * snapshot (0 when the estimate is not formed). held holds the lane-averaged,
- * mean-removed far sums of the last blocks of lags 2 to 4 with their block
- * length log2. The former returns this block's sum and whether the far
- * estimate drove e_b. */
-struct chg_far {
-  int              lag;
-  const long long *far;
-  long long        held[CHG_FAR_LAGS];
-  int              held_log2[CHG_FAR_LAGS];
-  int              held_valid[CHG_FAR_LAGS];
-  long long        sum;
-  int              selected;
-};
-
-int chg_ref_error_far(int lanes, int width, int coef_w,
-                      int block_log2, int enabled, int aborted, int clip_count,
-                      const long long *mean, const long long *power,
-                      const long long *pair, const long long *lag,
-                      const long long *alt,
-                      long long cross_minus, long long cross_plus,
-                      const int *k_active,
-                      int low_power, int degen_shift, int coh_shift,
-                      int mean_shift, int bfreeze_shift, int clip_limit,
-                      struct chg_far *far,
-                      int *e_k, int *e_g, int *e_s, int *e_b,
-                      long long *metric);
-
 /* Adaptation of one lane, arrays indexed by field (K, G, S, B). error holds
- * e_k, e_g, e_s, e_b. q_min and q_max are the bounds of the mode in use (the
- * shift bounds in magnitude mode). The step state q, last and run is updated in place,
- * last being 0 when unknown, else +1 or -1. value receives the new shadow
- * value of every field, and limited is set where a clamp changed it. */
-void chg_ref_adapt_lane(int coef_w, int magnitude, int b_freeze, int d_negative,
+ * e_k and the gradients, frozen and shift come from the error former. q_min
+ * and q_max are the bounds of the mode in use (the shift bounds in magnitude
+ * mode). The step state q, last and run is updated in place, last being 0
+ * when unknown, else +1 or -1. value receives the new shadow value of every
+ * field, and limited is set where a clamp changed it. */
+void chg_ref_adapt_lane(int coef_w, int magnitude, const int *frozen, const int *shift,
                         const int *error, const int *active,
                         const int *clamp_min, const int *clamp_max,
                         const int *q_min, const int *q_max,

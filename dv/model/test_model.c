@@ -209,35 +209,42 @@ static void test_fir(struct bench *b)
 static void test_error_no_power(struct bench *b)
 {
   long long mean[8] = { 0 }, power[8] = { 0 }, pair[8] = { 0 }, lag[8] = { 0 }, alt[8] = { 0 };
+  long long far[8] = { 0 };
   int       k_active[8] = { 0 };
-  int       e_k[8], e_g[8], e_s[8], e_b[8];
+  int       e_k[8], e_g[8], e_s[8], e_b[8], shift[4];
   long long metric;
   int       verdict, lane, zero = 1;
 
-  /* a mean without power gives P < 0, pair and lag would give errors */
+  /* a mean without power gives P < 0, pair, far and the lane sums would give errors */
   mean[0]  = 25600;
   pair[3]  = 1000000;
   lag[2]   = 500000;
-  verdict  = chg_ref_error(8, 12, 18, 8, 1, 0, 0, mean, power, pair, lag, alt,
-                           12345, -777, k_active, 4, 6, 4, 2, 6, 16,
-                           e_k, e_g, e_s, e_b, &metric);
+  far[1]   = 700000;
+  verdict  = chg_ref_error(8, 12, 18, 8, 2, 1, 0, 0, mean, power, pair, lag, alt, far,
+                           12345, -777, k_active, 4, 6, 4, 2, 16, 10, 10, 10, 10,
+                           e_k, e_g, e_s, e_b, shift, &metric);
   CHECK(b, verdict == (int)(CHG_FREEZE_LOW_POWER | CHG_FREEZE_DEGENERATE),
         "verdict without power 0x%X", verdict);
   for (lane = 0; lane < 8; lane++)
     zero = zero && e_g[lane] == 0 && e_s[lane] == 0 && e_b[lane] == 0;
   CHECK(b, zero, "G, S or B error without power");
+  CHECK(b, shift[0] == 0 && shift[1] == 5 && shift[2] == 0 && shift[3] == 0,
+        "shifts without power %d %d %d %d", shift[0], shift[1], shift[2], shift[3]);
   CHECK(b, e_k[0] == 89600 && e_k[1] == -12800 && metric == 89600 + 7 * 12800,
         "K errors without power %d %d metric %lld", e_k[0], e_k[1], metric);
 }
 
-/* one snapshot without means, alt sums or K, at n = 8 and reset qualifier */
+/* One snapshot without means, alt sums or K, at n = 8 and the reset
+ * qualifier and freeze shifts. With C = 18 a block power of 2^22 makes
+ * norm() the identity (R(0) = 2^EF), so a correlation of 0.5 is 2^21. */
 struct error_case {
   const char *name;
-  int         lanes, width, coef_w;
-  long long   power[4], pair[4], lag[4];
-  long long   cross_minus, cross_plus;
+  int         lanes, far_lag;
+  long long   power[4], pair[4], far[4];
+  long long   near_sum, wide_sum;
   int         verdict;
   int         e_g[4], e_s[4], e_b[4];
+  int         shift[3];
   long long   metric;
 };
 
@@ -245,16 +252,19 @@ static void check_error_case(struct bench *b, const struct error_case *c)
 {
   long long zero[4] = { 0 };
   int       k_active[4] = { 0 };
-  int       e_k[4], e_g[4], e_s[4], e_b[4];
+  int       e_k[4], e_g[4], e_s[4], e_b[4], shift[4];
   long long metric;
   int       verdict, lane, match;
 
-  verdict = chg_ref_error(c->lanes, c->width, c->coef_w, 8, 1, 0, 0,
-                          zero, c->power, c->pair, c->lag, zero,
-                          c->cross_minus, c->cross_plus, k_active, 4, 6, 4, 2, 6, 16,
-                          e_k, e_g, e_s, e_b, &metric);
+  verdict = chg_ref_error(c->lanes, 12, 18, 8, c->far_lag, 1, 0, 0,
+                          zero, c->power, c->pair, zero, zero, c->far,
+                          c->near_sum, c->wide_sum, k_active, 4, 6, 4, 2, 16, 10, 10, 10, 10,
+                          e_k, e_g, e_s, e_b, shift, &metric);
   CHECK(b, verdict == c->verdict, "%s: verdict 0x%X, expected 0x%X", c->name, verdict, c->verdict);
   CHECK(b, metric == c->metric, "%s: metric %lld, expected %lld", c->name, metric, c->metric);
+  CHECK(b, shift[0] == 0 && shift[1] == c->shift[0] && shift[2] == c->shift[1]
+           && shift[3] == c->shift[2], "%s: shifts %d %d %d %d, expected 0 %d %d %d", c->name,
+        shift[0], shift[1], shift[2], shift[3], c->shift[0], c->shift[1], c->shift[2]);
   for (lane = 0; lane < c->lanes; lane++) {
     match = e_k[lane] == 0 && e_g[lane] == c->e_g[lane]
          && e_s[lane] == c->e_s[lane] && e_b[lane] == c->e_b[lane];
@@ -263,38 +273,37 @@ static void check_error_case(struct bench *b, const struct error_case *c)
   }
 }
 
-/* With C = 18 a block power of 2^22 makes norm() the identity, nP = 2^EF. */
 static void test_error_formulas(struct bench *b)
 {
   static const struct error_case cases[] = {
-    /* nX = 2^23 from X = 2^25 + 3 unsaturated, D = 2^45 */
-    { "X scaled by LB", 4, 12, 18,
-      { 4195304, 4193304, 4194605, 4194003 },
-      { 8388648, 8388598, 8388633, 8388553 },
-      { 2097157, 2097147, 2097159, 2097145 },
-      16777219, 16777216, 0x040,
-      { 1000, -1000, 301, -301 }, { 794, 649, -664, -779 }, { -495, 495, -143, 143 }, 6764 },
-    /* nX = 3 * 2^21 - 1, D = -2^24 below the B freeze threshold */
-    { "B freeze", 4, 12, 18,
-      { 4195304, 4193304, 4194605, 4194003 },
-      { 8388648, 8388598, 8388633, 8388553 },
-      { 2097157, 2097147, 2097159, 2097145 },
-      8388607, 16777216, 0x1C0,
-      { 1000, -1000, 301, -301 }, { 794, 649, -664, -779 }, { -495, 495, -143, 143 }, 6764 },
-    /* nR * h = -(2^23 - 1) halves to -2^22, so e_s is 1 where h = -1 */
-    { "halving rounds down", 4, 12, 18,
-      { 4194304, 4194303, 4194305, 4194304 },
-      { 8388607, 8388607, 8388607, 8388607 },
-      { 2097152, 2097152, 2097152, 2097152 },
-      0, 0, 0x140,
-      { 0, -1, 1, 0 }, { 1, 0, 0, 1 }, { 0, 0, 0, 0 }, 4 },
-    /* P = 3 * 2^29 at C = 20 gives nP = 1.5 * 2^EF, h = 0 */
-    { "two lanes", 2, 14, 20,
-      { 1610619136, 1610606336 },
-      { 268436737, 268434176 },
-      { 536871552, 536870272 },
-      -536870913, 0, 0x140,
-      { 100, -100 }, { 60, -60 }, { -35, 35 }, 390 }
+    /* Power alone: B's weights are 4 R(1) = 0 on power and R(0) + R(2) = 1 on
+     * the pair sums, its row sum is 6 and its shift 6. It sees nothing
+     * outside the pair sums, so it is frozen and its alternating pattern
+     * held. S has R(0) (R(0) - R(2)) = 1 and shift 6, G the fixed 5. */
+    { "power only, lag 2", 4, 2,
+      { 4195304, 4193304, 4194304, 4194304 },
+      { 0, 0, 0, 0 }, { 0, 0, 0, 0 }, 0, 0, 0x10C0,
+      { 1000, -1000, 0, 0 }, { 0, 0, 0, 0 }, { 0, 0, 0, 0 }, { 5, 6, 6 }, 2000 },
+    /* R(1) 0.5, R(2) 0.25, R(3) 0, R(4) -0.25 at lag 3: B's weights are 2,
+     * 1.25 and 0, and e_s is the pair difference less a quarter of the
+     * neighbours' power difference. At four lanes the far sums at +-3 fall
+     * on the pair distances, and B's row sum is 18.625. The G and B fit
+     * keeps det 4.5 against h_G P^2 = 4.5, so nothing is frozen, and every
+     * lag-3 block holds the alternating B. */
+    { "every weight, lag 3", 4, 3,
+      { 4194704, 4193904, 4194304, 4194304 },
+      { 2097352, 2096952, 2097252, 2097052 },
+      { 300, -300, 0, 0 }, 4194304, -4194304, 0x1040,
+      { 400, -400, 0, 0 }, { 400, -300, 200, -300 }, { 925, -800, -125, 0 }, { 5, 5, 8 },
+      3850 },
+    /* A tone at a sixth of the full rate on two lanes: R(1) 0.5, R(2) -0.5,
+     * R(3) -1. B's weights equal G's (2 cos w = 1), det is zero and B is
+     * frozen. Both neighbours are one lane, so e_s is the pair difference. */
+    { "tone, two lanes", 2, 2,
+      { 4194404, 4194204 },
+      { 2097192, 2097112 },
+      { -2097092, -2097212 }, 4194304, -8388608, 0x0C0,
+      { 100, -100 }, { 80, -80 }, { 140, -140 }, { 5, 6, 7 }, 360 }
   };
   size_t index;
 
@@ -302,53 +311,11 @@ static void test_error_formulas(struct bench *b)
     check_error_case(b, &cases[index]);
 }
 
-/* Four lanes at P = 2^22 (norm is the identity), R(1) = 0 and D = 0, far at
- * lag 2 with H[3] held. D_far = 2^22 * H[3], and e_b = zr[m] + zr[m-2]. */
-static int far_case(struct bench *b, const char *name, int lanes, long long held, int valid,
-                    int expect_verdict, int expect_selected, const int *expect_b)
-{
-  long long power[4], zero[4] = { 0 };
-  long long far_sums[4] = { 100, -100, 300, -300 };
-  int       k_active[4] = { 0 };
-  int       e_k[4], e_g[4], e_s[4], e_b[4];
-  long long metric;
-  struct chg_far far;
-  int       verdict, lane, ok;
-
-  for (lane = 0; lane < 4; lane++)
-    power[lane] = 4194304;
-  memset(&far, 0, sizeof far);
-  far.lag           = 2;
-  far.far           = far_sums;
-  far.held[1]       = held;
-  far.held_log2[1]  = 8;
-  far.held_valid[1] = valid;
-  verdict = chg_ref_error_far(lanes, 12, 18, 8, 1, 0, 0, zero, power, zero, zero, zero,
-                              0, 0, k_active, 4, 6, 4, 2, 6, 16, &far,
-                              e_k, e_g, e_s, e_b, &metric);
-  ok = verdict == expect_verdict && far.selected == expect_selected && far.sum == 0;
-  for (lane = 0; lane < lanes; lane++)
-    ok &= e_b[lane] == expect_b[lane] && e_g[lane] == 0 && e_s[lane] == 0;
-  CHECK(b, ok, "%s: verdict 0x%X selected %d e_b %d %d", name, verdict, far.selected,
-        e_b[0], e_b[1]);
-  return ok;
-}
-
-static void test_error_far(struct bench *b)
-{
-  static const int alternate[4] = { 400, -400, 400, -400 };
-  static const int none[4]      = { 0, 0, 0, 0 };
-
-  far_case(b, "far selected", 4, 1 << 20, 1, 0x040, 1, alternate);
-  far_case(b, "far with D_far < 0", 4, -(1 << 20), 1, 0x140, 1, alternate);
-  far_case(b, "far without H[3]", 4, 1 << 20, 0, 0x0C0, 0, none);
-  far_case(b, "far below threshold", 4, 1 << 12, 1, 0x0C0, 1, alternate);
-  far_case(b, "far unused at two lanes", 2, 1 << 20, 1, 0x0C0, 0, none);
-}
-
 static void test_adapt_exponent(struct bench *b)
 {
-  int error[4]  = { 5, 0, 0, 0 };
+  int error[4]  = { 5, 1000, -1, 1000 };
+  int frozen[4] = { 0, 0, 0, 1 };
+  int shift[4]  = { 0, 3, 3, 3 };
   int active[4] = { 0, 0, 0, 0 };
   int low[4]    = { -8192, -8192, -8192, -8192 };
   int high[4]   = { 8191, 8191, 8191, 8191 };
@@ -359,35 +326,37 @@ static void test_adapt_exponent(struct bench *b)
   int run[4]    = { 0, 0, 0, 0 };
   int value[4], limited[4];
 
-  /* sign mode, q above C - 2 */
-  chg_ref_adapt_lane(14, 0, 0, 0, error, active, low, high, q_min, q_max, 3, 0,
+  /* sign mode: K capped at 5/2, G at 1000 >> 3, S below one LSB, B frozen */
+  chg_ref_adapt_lane(14, 0, frozen, shift, error, active, low, high, q_min, q_max, 3, 0,
                      q, last, run, value, limited);
-  CHECK(b, value[0] == 4096 && value[1] == 0 && q[0] == 20 && last[0] == 1 && last[1] == 0,
-        "sign mode step %d q %d", value[0], q[0]);
+  CHECK(b, value[0] == 2 && value[1] == -64 && value[2] == 1 && value[3] == 0,
+        "sign mode steps %d %d %d %d", value[0], value[1], value[2], value[3]);
+  CHECK(b, q[0] == 20 && last[0] == 1 && last[1] == -1 && last[3] == 0 && q[3] == 20,
+        "sign mode state q %d last %d %d %d", q[0], last[0], last[1], last[3]);
 
-  /* magnitude mode above C - 2 and below zero */
-  error[0] = 1 << 20;
-  error[1] = 1;
-  q[0]     = 0;
-  q[1]     = 5;
-  last[0]  = 0;
-  chg_ref_adapt_lane(14, 1, 0, 0, error, active, low, high, q_min, q_max, 3, 0,
+  /* magnitude mode: K above C - 2, G 1000 >> 5, S below one LSB, B shifted left */
+  error[0]  = 1 << 20;
+  error[1]  = 1000;
+  error[2]  = 3;
+  error[3]  = -(1 << 20);
+  frozen[3] = 0;
+  shift[3]  = -2;
+  q[0] = 0;
+  q[1] = 2;
+  q[2] = 2;
+  q[3] = 0;
+  memset(last, 0, sizeof last);
+  chg_ref_adapt_lane(14, 1, frozen, shift, error, active, low, high, q_min, q_max, 3, 0,
                      q, last, run, value, limited);
-  CHECK(b, value[0] == 4096 && value[1] == -1, "magnitude steps %d %d", value[0], value[1]);
-
-  /* magnitude mode, the error shifted right by q */
-  error[0] = 300;
-  error[1] = 0;
-  q[0]     = 3;
-  last[0]  = 0;
-  chg_ref_adapt_lane(14, 1, 0, 0, error, active, low, high, q_min, q_max, 3, 0,
-                     q, last, run, value, limited);
-  CHECK(b, value[0] == 32 && q[0] == 3, "magnitude step %d q %d", value[0], q[0]);
+  CHECK(b, value[0] == 4096 && value[1] == -31 && value[2] == -1 && value[3] == 4096,
+        "magnitude steps %d %d %d %d", value[0], value[1], value[2], value[3]);
 }
 
 static void test_adapt_shift_rule(struct bench *b)
 {
   int error[4]  = { 300, 300, 300, 300 };
+  int frozen[4] = { 0, 0, 0, 0 };
+  int shift[4]  = { 0, 0, 0, 0 };
   int active[4] = { 0, 0, 0, 0 };
   int low[4]    = { -8192, -8192, -8192, -8192 };
   int high[4]   = { 8191, 8191, 8191, 8191 };
@@ -399,11 +368,11 @@ static void test_adapt_shift_rule(struct bench *b)
   int value[4], limited[4];
 
   /* K keeps its direction (run of one ends), G reverses, S and B start out of bounds */
-  chg_ref_adapt_lane(14, 1, 0, 0, error, active, low, high, q_min, q_max, 1, 0,
+  chg_ref_adapt_lane(14, 1, frozen, shift, error, active, low, high, q_min, q_max, 1, 0,
                      q, last, run, value, limited);
   CHECK(b, q[0] == 3 && q[1] == 5 && q[2] == 6 && q[3] == 2,
         "magnitude shifts %d %d %d %d", q[0], q[1], q[2], q[3]);
-  CHECK(b, value[0] == 32 && value[1] == -8 && value[2] == -4 && value[3] == -64,
+  CHECK(b, value[0] == 32 && value[1] == -9 && value[2] == -4 && value[3] == -75,
         "magnitude steps %d %d %d %d", value[0], value[1], value[2], value[3]);
 
   /* the same errors in sign mode move q the other way */
@@ -411,15 +380,18 @@ static void test_adapt_shift_rule(struct bench *b)
   q[1] = 4;
   last[0] = 1;
   last[1] = 1;
-  chg_ref_adapt_lane(14, 0, 0, 0, error, active, low, high, q_min, q_max, 1, 0,
+  chg_ref_adapt_lane(14, 0, frozen, shift, error, active, low, high, q_min, q_max, 1, 0,
                      q, last, run, value, limited);
-  CHECK(b, q[0] == 5 && q[1] == 3, "sign q %d %d", q[0], q[1]);
+  CHECK(b, q[0] == 5 && q[1] == 3 && q[2] == 6 && q[3] == 3,
+        "sign q %d %d %d %d", q[0], q[1], q[2], q[3]);
+  CHECK(b, value[0] == 32 && value[1] == -8 && value[2] == -64 && value[3] == -8,
+        "sign steps %d %d %d %d", value[0], value[1], value[2], value[3]);
   CHECK(b, !limited[0] && !limited[1] && !limited[2] && !limited[3], "limited without a clamp");
 
   /* a clamp reached by K only */
   high[0]   = 10;
   active[0] = 8;
-  chg_ref_adapt_lane(14, 0, 0, 0, error, active, low, high, q_min, q_max, 1, 0,
+  chg_ref_adapt_lane(14, 0, frozen, shift, error, active, low, high, q_min, q_max, 1, 0,
                      q, last, run, value, limited);
   CHECK(b, value[0] == 10 && limited[0] && !limited[1], "clamped K %d limited %d %d",
         value[0], limited[0], limited[1]);
@@ -531,7 +503,8 @@ static void test_reset_values(struct bench *b)
   CHECK(b, reg_read(b, CHG_VERDICT) == 0u, "VERDICT");
   CHECK(b, reg_read(b, CHG_QUAL) == 0x02040604u, "QUAL");
   CHECK(b, reg_read(b, CHG_CLIP_LIMIT) == 16u, "CLIP_LIMIT");
-  CHECK(b, reg_read(b, CHG_GUARD) == 0x00400604u, "GUARD");
+  CHECK(b, reg_read(b, CHG_GUARD) == 0x00400004u, "GUARD");
+  CHECK(b, reg_read(b, CHG_FREEZE) == 0x0A0A0A0Au, "FREEZE");
   CHECK(b, reg_read(b, CHG_GEAR_ACQ + CHG_GEAR_GOOD_BOUND) == 0x100000u, "GOOD_BOUND");
   CHECK(b, reg_read(b, CHG_GEAR_TRK + CHG_GEAR_REVERT_BOUND) == 0x800000u, "REVERT_BOUND");
   CHECK(b, reg_read(b, CHG_CLAMP_MIN(CHG_FIELD_G)) == 0xFFFE0000u, "G_MIN");
@@ -553,20 +526,20 @@ static void test_gear_reset(struct bench *b)
 {
   static const struct gear_words builds[] = {
     { 8, 12, 18,
-      { 0x20Eu, 0x080C02u, 0x080B06u, 0x070B06u, 0x000300u, 0x100000u, 0x800000u },
-      { 0x310u, 0x020200u, 0x060602u, 0x060603u, 0x000000u, 0x100000u, 0x800000u } },
+      { 0x20Eu, 0x080C02u, 0x080B06u, 0x070B06u, 0x070B02u, 0x100000u, 0x800000u },
+      { 0x310u, 0x020200u, 0x060602u, 0x060603u, 0x030300u, 0x100000u, 0x800000u } },
     /* every field 4 lower, limited at 0 */
     { 2, 8, 14,
-      { 0x20Eu, 0x040800u, 0x040702u, 0x030702u, 0x000000u, 0x004000u, 0x020000u },
+      { 0x20Eu, 0x040800u, 0x040702u, 0x030702u, 0x030700u, 0x004000u, 0x020000u },
       { 0x310u, 0x000000u, 0x020200u, 0x020200u, 0x000000u, 0x004000u, 0x020000u } },
     /* every field 2 higher */
     { 4, 14, 20,
-      { 0x20Eu, 0x0A0E04u, 0x0A0D08u, 0x090D08u, 0x020502u, 0x200000u, 0x1000000u },
-      { 0x310u, 0x040402u, 0x080804u, 0x080805u, 0x020202u, 0x200000u, 0x1000000u } },
+      { 0x20Eu, 0x0A0E04u, 0x0A0D08u, 0x090D08u, 0x090D04u, 0x200000u, 0x1000000u },
+      { 0x310u, 0x040402u, 0x080804u, 0x080805u, 0x050502u, 0x200000u, 0x1000000u } },
     /* every field 2 higher, the skew floor 2 lower at 16 lanes */
     { 16, 14, 20,
-      { 0x20Eu, 0x0A0E04u, 0x0A0D08u, 0x090D06u, 0x020502u, 0x800000u, 0x4000000u },
-      { 0x310u, 0x040402u, 0x080804u, 0x080803u, 0x020202u, 0x800000u, 0x4000000u } }
+      { 0x20Eu, 0x0A0E04u, 0x0A0D08u, 0x090D06u, 0x090D04u, 0x800000u, 0x4000000u },
+      { 0x310u, 0x040402u, 0x080804u, 0x080803u, 0x050502u, 0x800000u, 0x4000000u } }
   };
   size_t   index;
   unsigned word, seen;
@@ -598,7 +571,7 @@ static void test_gear_mag_reset(struct bench *b)
     bench_open(b, builds[index][0], builds[index][1], builds[index][2]);
     acq = reg_read(b, CHG_GEAR_ACQ + CHG_GEAR_MAG);
     trk = reg_read(b, CHG_GEAR_TRK + CHG_GEAR_MAG);
-    CHECK(b, acq == 0xE868E561u && trk == 0x10090D02u, "C%d GEAR MAG 0x%X 0x%X",
+    CHECK(b, acq == 0xE0E0E061u && trk == 0x08070802u, "C%d GEAR MAG 0x%X 0x%X",
           builds[index][2], acq, trk);
     reg_write(b, CHG_GEAR_TRK + CHG_GEAR_MAG, 0xFFFFFFFFu);
     trk = reg_read(b, CHG_GEAR_TRK + CHG_GEAR_MAG);
@@ -626,7 +599,7 @@ static void test_errors(struct bench *b)
   bench_open(b, 8, 12, 18);
   idle(b, 1);
 
-  expect_error(b, 0, 0x030u, 0u, 0u, "unmapped read");
+  expect_error(b, 0, 0x03Cu, 0u, 0u, "unmapped read");
   expect_error(b, 0, 0x00Au, 0u, 0u, "unaligned read");
   expect_error(b, 0, CHG_COUNTER(CHG_NUM_COUNTERS), 0u, 0u, "counter hole");
   expect_error(b, 0, CHG_BANK_ADDR(CHG_BANK_ACTIVE, 8, 0), 0u, 0u, "bank lane 8");
@@ -714,8 +687,7 @@ static void test_guard_state(struct bench *b)
   reg_write(b, CHG_GEAR_ACQ + CHG_GEAR_BLOCK, 8u | 3u << CHG_GEAR_UP_RUN_SHIFT);
   reg_write(b, CHG_GEAR_TRK + CHG_GEAR_BLOCK, 8u | 3u << CHG_GEAR_UP_RUN_SHIFT);
   reg_write(b, CHG_GEAR_ACQ + CHG_GEAR_GOOD_BOUND, 0xFFFFFFFFu);
-  reg_write(b, CHG_GUARD, 0xFFFFu << CHG_GUARD_ACQ_UPDATES_SHIFT
-                        | 6u << CHG_GUARD_BFREEZE_SHIFT_SHIFT | 15u);
+  reg_write(b, CHG_GUARD, 0xFFFFu << CHG_GUARD_ACQ_UPDATES_SHIFT | 15u);
   reg_write(b, CHG_CTRL, CHG_CTRL_ENABLE);
 
   /* good blocks arm the guard */
@@ -757,8 +729,7 @@ static void test_guard_state(struct bench *b)
   for (blocks = 0; blocks < 10 && reg_read(b, CHG_COUNTER(CHG_CNT_UPDATES)) < updates + 3u; blocks++)
     run_blocks(b, 1);
   CHECK(b, !(reg_read(b, CHG_STATUS) & CHG_STATUS_GEAR), "tracking before ACQ_UPDATES");
-  reg_write(b, CHG_GUARD, 1u << CHG_GUARD_ACQ_UPDATES_SHIFT
-                        | 6u << CHG_GUARD_BFREEZE_SHIFT_SHIFT | 15u);
+  reg_write(b, CHG_GUARD, 1u << CHG_GUARD_ACQ_UPDATES_SHIFT | 15u);
   updates = reg_read(b, CHG_COUNTER(CHG_CNT_UPDATES));
   for (blocks = 0; blocks < 10 && reg_read(b, CHG_COUNTER(CHG_CNT_UPDATES)) == updates; blocks++)
     run_blocks(b, 1);
@@ -772,10 +743,10 @@ static void test_guard_state(struct bench *b)
 
 /* The first update after reset has no last direction, so each field of the
  * zero bank moves by 2^Q_INIT of the acquisition reset gear (K 8, G 8, S 7,
- * B 0). */
+ * B 7) or by the smaller power of two that the block measured. */
 static void test_first_step(struct bench *b)
 {
-  static const int step[4] = { 256, 256, 128, 1 };
+  static const int step[4] = { 256, 256, 128, 128 };
   unsigned verdict;
   int      lane, field, value, moved[4] = { 0 }, wrong = 0;
 
@@ -792,11 +763,12 @@ static void test_first_step(struct bench *b)
       value = chg_model_bank(b->model, 1, lane, field);
       if (value != 0)
         moved[field]++;
-      if (value != 0 && value != step[field] && value != -step[field])
+      if (value != 0 && (value > step[field] || value < -step[field]
+                         || ((value < 0 ? -value : value) & ((value < 0 ? -value : value) - 1))))
         wrong++;
     }
   }
-  CHECK(b, wrong == 0, "%d first steps other than 2^Q_INIT", wrong);
+  CHECK(b, wrong == 0, "%d first steps not a power of two up to 2^Q_INIT", wrong);
   CHECK(b, moved[0] && moved[1] && moved[2] && (moved[3] || (verdict & CHG_VERDICT_B_FREEZE)),
         "fields without a first step: K %d G %d S %d B %d", moved[0], moved[1], moved[2], moved[3]);
   chg_model_free(b->model);
@@ -808,7 +780,7 @@ static void test_first_step(struct bench *b)
 
 static void test_block_timing(struct bench *b)
 {
-  int  seq_len = 3 * 8 + 35;
+  int  seq_len = 3 * 8 + 55;
   int  snap_delay = 5;
   long block_start, last_out, cycle;
   int  lane, ok;
@@ -851,7 +823,7 @@ static void test_block_timing(struct bench *b)
   for (lane = 0; lane < 8; lane++)
     ok &= chg_model_snap(b->model, 0, lane) == 768 && chg_model_snap(b->model, 1, lane) == 2304
        && chg_model_snap(b->model, 2, lane) == 2304 && chg_model_snap(b->model, 4, lane) == 0;
-  ok &= chg_model_snap(b->model, 5, 0) == 7 * 2304;
+  ok &= chg_model_snap(b->model, 5, 0) == 8 * 2304 && chg_model_snap(b->model, 6, 0) == 8 * 2304;
   CHECK(b, ok, "snapshot of a constant block");
 
   /* second window, far lag 3 */
@@ -926,7 +898,6 @@ int main(void)
   test_fir(&bench);
   test_error_no_power(&bench);
   test_error_formulas(&bench);
-  test_error_far(&bench);
   test_adapt_exponent(&bench);
   test_adapt_shift_rule(&bench);
   test_hold(&bench);
