@@ -500,12 +500,13 @@ def spur_analytic(case, bank, points=2048):
         hits = [(where >= low) & (where <= high) for low, high in case.signal.bands()]
         return np.any(hits, axis=0)
 
-    image_power = 0.0
+    image_power = error_power = 0.0
     for idx in range(1, lanes):
         where = np.mod(freqs + idx / lanes, 1.0)
         where = np.where(where > 0.5, 1.0 - where, where)
         keep = ~inside(where)
         image_power += np.sum(np.abs(images[idx]) ** 2 * weights * keep)
+        error_power += np.sum(np.abs(images[idx]) ** 2 * weights)
 
     # residual offsets
     residual = ((1 + g) * mismatch.offset + (b - s) * np.roll(mismatch.offset, 1)
@@ -514,7 +515,10 @@ def spur_analytic(case, bank, points=2048):
     where = np.arange(1, lanes) / lanes
     where = np.where(where > 0.5, 1.0 - where, where)
     offset_power = np.sum(np.abs(tones[1:]) ** 2 * ~inside(where))
-    return {"image_db": 10 * np.log10(image_power / signal_power + 1e-300),
+    # interleaving error against the lane-average response, inside the bands too
+    error_power += np.sum(np.abs(tones[1:]) ** 2)
+    return {"error_db": 10 * np.log10(error_power / signal_power + 1e-300),
+            "image_db": 10 * np.log10(image_power / signal_power + 1e-300),
             "offset_db": 10 * np.log10(offset_power / signal_power + 1e-300),
             "spur_db": 10 * np.log10((image_power + offset_power) / signal_power + 1e-300)}
 

@@ -25,15 +25,16 @@ CTRL_ENABLE = 0x1
 CTRL_MAGNITUDE = 0x2
 QUAL = 0x024
 GUARD = 0x02C
+FREEZE = 0x030
 GEAR_ACQ = 0x040
 GEAR_TRK = 0x060
 BANK_SHADOW = 0x900
 
 VERDICT_QUALIFIED = 0x040
 VERDICT_B_FREEZE = 0x080
-VERDICT_D_NEGATIVE = 0x100
+VERDICT_S_FREEZE = 0x100
 VERDICT_REVERT = 0x400
-VERDICT_B_FAR = 0x1000
+VERDICT_B_ALT_HOLD = 0x1000
 REASON_COHERENT = 0x020
 STATUS_GEAR = 0x008
 
@@ -56,7 +57,7 @@ PROPOSED = {
             "steps": [(2, 12, 8), (6, 11, 8), (6, 11, 7), (0, 3, 0)], "good": 1, "revert": 8},
     "trk": {"block_log2": 16, "up_run": 3, "leak": 0,
             "steps": [(0, 2, 2), (2, 6, 6), (3, 6, 6), (0, 0, 0)], "good": 1, "revert": 8},
-    "acq_updates": 64, "revert_count": 4, "bfreeze_shift": 6,
+    "acq_updates": 64, "revert_count": 4, "freeze": (10, 10, 10, 10),
     "low_power": 4, "degen_shift": 6, "coh_shift": 4, "mean_shift": 2,
 }
 
@@ -79,8 +80,8 @@ def gear_writes(gears, lanes, coef_w):
                            scale(floor) | (scale(q_max) << 8) | (scale(q_init) << 16)))
         writes.append((base + 0x14, int(gear["good"] * unit) & 0xFFFFFFFF))
         writes.append((base + 0x18, int(gear["revert"] * unit) & 0xFFFFFFFF))
-    writes.append((GUARD, gears["revert_count"] | (gears["bfreeze_shift"] << 8)
-                   | (gears["acq_updates"] << 16)))
+    writes.append((GUARD, gears["revert_count"] | (gears["acq_updates"] << 16)))
+    writes.append((FREEZE, sum(value << (8 * index) for index, value in enumerate(gears["freeze"]))))
     writes.append((QUAL, (gears["low_power"] & 0x3F) | (gears["degen_shift"] << 8)
                    | (gears["coh_shift"] << 16) | (gears["mean_shift"] << 24)))
     return writes
@@ -95,37 +96,45 @@ def level_for(c_factor, width):
     return 10 * np.log10(c_factor * 2.0 ** (2 * width - 8) / (2.0 ** (2 * width - 3)))
 
 
-# noise bands and a tone, beside the band, low and tone cases of every build,
-# on which B must reach its least-squares value
-B_BANDS = (("flat373", "noise:0:0.373@-16"), ("flat115", "noise:0:0.115@-16"),
-           ("mid", "noise:0.15:0.35@-16"), ("high", "noise:0.40:0.48@-16"),
-           ("tonehigh", "tone:%.10f@-1" % (28211 / 65536)))
+TONE_LOW = "tone:%.10f" % (3297 / 65536)
+TONE_HIGH = "tone:%.10f" % (28211 / 65536)
+
+# main list, run at 2, 8 and 16 lanes; targets apply to every case
+MAIN_CASES = (("flat373", {"signal": "noise:0:0.373@-16"}),
+              ("flat115", {"signal": "noise:0:0.115@-16"}),
+              ("low", {"signal": "noise:0:0.05@-16"}),
+              ("band", {"signal": "noise:0.02:0.08@-16"}),
+              ("mid", {"signal": "noise:0.15:0.35@-16"}),
+              ("high", {"signal": "noise:0.40:0.48@-16"}),
+              ("white", {"signal": "noise:0:0.5@-16"}),
+              ("bw28", {"signal": "noise:0:0.28@-16", "mismatch_only": "bandwidth"}),
+              ("bw45", {"signal": "noise:0:0.45@-16", "mismatch_only": "bandwidth"}),
+              ("tone", {"signal": TONE_LOW + "@-1"}),
+              ("tonehigh", {"signal": TONE_HIGH + "@-1"}),
+              ("switch", {"signal": "noise:0:0.45@-16", "first": TONE_LOW + "@-1"}))
+
+MAIN_BUILDS = ("b2w14c20", "default", "b16w14c20")
 
 
 def gate_cases():
     cases = []
-    tone_freq = "tone:%.10f" % (3297 / 65536)
-    for build, (lanes, width, coef_w) in BUILDS.items():
-        name = f"{lanes}" if build in ("default", "b2w14c20", "b16w14c20") else build
+    for build in MAIN_BUILDS:
+        lanes = BUILDS[build][0]
+        for tag, spec in MAIN_CASES:
+            cases.append(dict(spec, name=f"{tag}-{lanes}", build=build, expect="target"))
+    cases.append({"name": "low14-2", "build": "b2w14c20", "signal": "noise:0:0.03@-16",
+                  "expect": "target"})
+
+    # other builds
+    for build in ("b2w8c14", "b16w8c14", "b4w14c20"):
         for tag, signal in (("band", "noise:0.02:0.08@-16"), ("low", "noise:0:0.05@-16"),
-                            ("tone", tone_freq + "@-1")):
-            cases.append({"name": f"{tag}-{name}", "build": build, "signal": signal})
+                            ("tone", TONE_LOW + "@-1")):
+            cases.append({"name": f"{tag}-{build}", "build": build, "signal": signal})
 
     # input level sweep of the default build
     for level in (-30, -24, -20):
         cases.append({"name": f"level{level}", "build": "default",
                       "signal": f"noise:0.02:0.08@{level}"})
-
-    # bands and tones on which B must reach its least-squares value
-    for build in ("b2w14c20", "default", "b16w14c20"):
-        lanes = BUILDS[build][0]
-        for tag, signal in B_BANDS:
-            cases.append({"name": f"{tag}-{lanes}", "build": build, "signal": signal,
-                          "expect": "b_reached"})
-        cases.append({"name": f"bw-only-{lanes}", "build": build, "mismatch_only": "bandwidth",
-                      "signal": "noise:0:0.28@-16", "expect": "converged", "words": 3 << 20})
-    cases.append({"name": "bw-wide-8", "build": "default", "mismatch_only": "bandwidth",
-                  "signal": "noise:0:0.373@-16", "expect": "converged", "words": 3 << 20})
     for c_factor in (1.05, 1.3, 1.55, 1.8, 1.95):
         level = level_for(c_factor, 12)
         cases.append({"name": f"level-c{c_factor:.2f}", "build": "default",
@@ -134,46 +143,23 @@ def gate_cases():
                   "expect": "report"})
     for level in (-30, -20, -10):
         cases.append({"name": f"tone{level}", "build": "default",
-                      "signal": tone_freq + f"@{level}"})
+                      "signal": TONE_LOW + f"@{level}"})
 
     cases.append({"name": "plan-a-coherent", "build": "default", "mismatch_scale": 0.0,
                   "signal": "noise:0:0.5@-16,tone:0.0625@-26", "expect": "frozen"})
-    cases.append({"name": "plan-b-flat", "build": "default", "signal": "noise:0:0.373@-16",
-                  "expect": "report"})
-    for sign, band in (("dpos", "noise:0:0.08@-16"), ("dneg", "noise:0:0.28@-16")):
+    for tag, band in (("lowband", "noise:0:0.08@-16"), ("wideband", "noise:0:0.28@-16")):
         for preset in (512, -512):
-            cases.append({"name": f"plan-c-{sign}-b{preset:+d}", "build": "default",
+            cases.append({"name": f"plan-c-{tag}-b{preset:+d}", "build": "default",
                           "mismatch_scale": 0.0, "signal": band, "preset_b": (3, preset),
                           "expect": "b_moves"})
     for tag, signal in (("band", "noise:0.02:0.08@-16"), ("low", "noise:0:0.05@-16"),
-                        ("tone", tone_freq + "@-1")):
+                        ("tone", TONE_LOW + "@-1")):
         cases.append({"name": f"long-{tag}-8", "build": "default", "signal": signal,
                       "words": 1 << 23})
     for level in (-30, level_for(1.95, 12)):
         cases.append({"name": f"long-level{level:.1f}", "build": "default",
                       "signal": f"noise:0.02:0.08@{level:.3f}", "words": 1 << 23})
     return cases
-
-
-def flat_correlation(lag, low, high):
-    if lag == 0:
-        return 1.0
-    omega = 2 * np.pi * lag
-    return (np.sin(omega * high) - np.sin(omega * low)) / (omega * (high - low))
-
-
-def freeze_conditioning(lanes, threshold):
-    """Largest least-squares B sensitivity D1 over flat bands (width up to
-    0.45 of the full rate) on which D and the far sensitivities of lags 2 and
-    3 are all below the freeze threshold, so that B freezes in every block."""
-    worst, where = 0.0, None
-    for low in np.arange(0.0, 0.5, 0.005):
-        for high in np.arange(low + 0.01, min(0.5001, low + 0.4501), 0.005):
-            r = lambda lag: flat_correlation(lag, low, high)
-            sens = lambda d: r(0) * (r(d - 1) + r(d + 1)) - 2 * r(1) * r(d)
-            if max(abs(sens(lanes)), abs(sens(2)), abs(sens(3))) < threshold and sens(1) > worst:
-                worst, where = sens(1), f"{low:.3f} to {high:.3f}"
-    return worst, where
 
 
 def make_case(spec, words):
@@ -186,6 +172,13 @@ def make_case(spec, words):
         mismatch.offset[:] = 0.0
         mismatch.skew[:] = 0.0
     return cm.Case(build, mismatch, cm.Signal.parse(spec["signal"]), words,
+                   spec.get("signal_seed", "heron"))
+
+
+def first_part(spec, case):
+    """Input of the first half of a switched case, same mismatch."""
+    words = case.words // 2
+    return cm.Case(case.build, case.mismatch, cm.Signal.parse(spec["first"]), words,
                    spec.get("signal_seed", "heron"))
 
 
@@ -214,7 +207,7 @@ def parse_blocks(text, lanes):
             continue
         row = {"index": int(items[1]), "clock": int(items[3]), "verdict": int(items[5], 16),
                "metric": int(items[7]), "status": int(items[9], 16), "c": float(items[11]),
-               "dnorm": float(items[13])}
+               "lag": int(items[13])}
         for prefix in "AN":
             for field in cm.FIELDS:
                 at = items.index(prefix + field)
@@ -252,9 +245,12 @@ def prepare(case, spec, lane_file):
             return samples, int(over.any(axis=1).sum()), \
                 [(np.array(g), np.array(c)) for g, c in saved["equations"]]
     ideal = case.lane_samples()
+    equations = cm.normal_equations(ideal, case.reference(), case.build)
+    if "first" in spec:
+        first = first_part(spec, case)
+        ideal = np.concatenate([first.lane_samples(), ideal[first.words:]])
     samples, over = cm.quantize(ideal, case.build.width)
     cm.write_lanes(lane_file, samples, over, case.build.width)
-    equations = cm.normal_equations(ideal, case.reference(), case.build)
     with open(fit_file, "w") as handle:
         json.dump({"signature": signature,
                    "equations": [(g.tolist(), c.tolist()) for g, c in equations]}, handle)
@@ -285,8 +281,6 @@ def run_case(spec, args, driver, gears):
         writes.append((CTRL, CTRL_ENABLE | CTRL_MAGNITUDE))
     command = [driver, str(lanes), str(width), str(coef_w), lane_file, "-x",
                "-n", str(clocks), "-o", out_file, "-t", str(TAIL_WORDS)]
-    if args.far:
-        command.append("-f")
     if not args.magnitude:
         command.append("-e")
     for addr, data in writes:
@@ -305,6 +299,8 @@ def run_case(spec, args, driver, gears):
     # qualified blocks and the B freeze
     qualified = [b for b in blocks if b["verdict"] & VERDICT_QUALIFIED]
     frozen_b = [b for b in qualified if b["verdict"] & VERDICT_B_FREEZE]
+    frozen_s = [b for b in qualified if b["verdict"] & VERDICT_S_FREEZE]
+    alt_held = [b for b in qualified if b["verdict"] & VERDICT_B_ALT_HOLD]
     final = bank_of(blocks[-1], "N")
     b_moved = any(np.any(b["NB"] != blocks[0]["AB"]) for b in blocks)
 
@@ -327,7 +323,7 @@ def run_case(spec, args, driver, gears):
     coef = {"before": cm.spur_analytic(case, reset)["spur_db"],
             "after": cm.spur_analytic(case, final)["spur_db"],
             "optimum": cm.spur_analytic(case, cm.round_bank(full, case.build))["spur_db"]}
-    periodic = case.signal.is_tone() or len(tail) % case.words == 0
+    periodic = (case.signal.is_tone() or len(tail) % case.words == 0) and "first" not in spec
     window = "rect" if periodic else "blackmanharris"
     segment = len(tail) * lanes if window == "rect" else 1 << 16
     first = clocks - 7 - len(tail)
@@ -371,13 +367,13 @@ def run_case(spec, args, driver, gears):
     # Applied B directions against the rule of the specification. The
     # common-mode hold subtracts one value from every lane, so the rule is
     # checked between lanes: each lane that should rise must end above
-    # every lane that should fall.
+    # every lane that should fall. The alternating hold moves lanes apart,
+    # so its blocks are left out.
     rule_checked = rule_broken = 0
     for row in qualified:
-        if row["verdict"] & VERDICT_B_FREEZE or "EB" not in row:
+        if row["verdict"] & (VERDICT_B_FREEZE | VERDICT_B_ALT_HOLD) or "EB" not in row:
             continue
-        negate = -1 if row["verdict"] & VERDICT_D_NEGATIVE else 1
-        wanted = -np.sign(row["EB"]) * negate
+        wanted = -np.sign(row["EB"])
         change = row["NB"] - row["AB"]
         rising, falling = change[wanted > 0], change[wanted < 0]
         if not len(rising) or not len(falling):
@@ -395,17 +391,18 @@ def run_case(spec, args, driver, gears):
     result = {
         "name": tag, "build": spec["build"], "lanes": lanes, "signal": spec["signal"],
         "blocks": len(blocks), "qualified": len(qualified), "b_frozen": len(frozen_b),
+        "s_frozen": len(frozen_s), "alt_held": len(alt_held),
+        "interleave": {"optimum": cm.spur_analytic(case, full)["error_db"],
+                       "after": cm.spur_analytic(case, final)["error_db"]},
         "overrange": overrange,
         "b_held": hold_b, "c": float(np.mean([b["c"] for b in blocks[1:]])),
-        "dnorm": float(np.median([b["dnorm"] for b in blocks[1:]])),
         "reverts": sum(1 for b in blocks if b["verdict"] & VERDICT_REVERT),
         "coherent": sum(1 for b in blocks if b["verdict"] & REASON_COHERENT),
         "error": dict({f: field_error(final, optimum, f) for f in "KGS"},
                       B=field_error(final, full, "B")),
         "distance": dict({f: field_error(reset, optimum, f) for f in "KGS"},
                          B=field_error(reset, full, "B")),
-        "b_cost": float(b_cost), "d1": fit_sensitivity, "field_spur": field_spur, "far_blocks": sum(1 for b in qualified
-                                                   if b["verdict"] & VERDICT_B_FAR),
+        "b_cost": float(b_cost), "d1": fit_sensitivity, "field_spur": field_spur,
         "coef_spur": coef, "out_spur": {k: v["spur_db"] for k, v in spur_out.items()},
         "out_floor": spur_out["optimum"]["floor_db"],
         "steady": float(steady), "steady_coef": float(steady_coef),
@@ -425,9 +422,8 @@ def run_case(spec, args, driver, gears):
         toward = []
         for row in qualified:
             if "EB" in row and not row["verdict"] & VERDICT_B_FREEZE:
-                negate = -1 if row["verdict"] & VERDICT_D_NEGATIVE else 1
                 excess = row["EB"][lane] - np.delete(row["EB"], lane).mean()
-                toward.append(np.sign(value) * np.sign(excess) * negate)
+                toward.append(np.sign(value) * np.sign(excess))
         toward = np.array(toward, float)
         result["b_toward"] = (float(toward.mean()), float(toward.mean() * np.sqrt(len(toward))
                                                          / max(toward.std(), 1e-9)))
@@ -459,12 +455,8 @@ def verdicts(result):
     out = result["out_spur"]
     if out["after"] > out["optimum"] + 1.5:
         failed.append("spur %.1f dB above the optimum" % (out["after"] - out["optimum"]))
-    if expect == "b_reached" and result["d1"] >= 2.0 ** -PROPOSED["bfreeze_shift"] \
-            and result["b_frozen"] > result["qualified"] * 2 // 3:
-        failed.append("B frozen in %d of %d blocks where the fit places it (D1 %.3f)"
-                      % (result["b_frozen"], result["qualified"], result["d1"]))
-    if expect == "converged" and (result["converge"] is None
-                                  or result["converge"] > CONVERGE_WORDS):
+    if expect == "target" and (result["converge"] is None
+                               or result["converge"] > CONVERGE_WORDS):
         failed.append("not within 1 dB of its steady state in %d words" % CONVERGE_WORDS)
     if "0.02:0.08" in result["signal"] and out["before"] - out["after"] < 20.0:
         failed.append("spur reduction %.1f dB" % (out["before"] - out["after"]))
@@ -479,9 +471,10 @@ def print_row(r):
           f"coef {r['coef_spur']['before']:6.1f} {r['coef_spur']['after']:6.1f} "
           f"{r['coef_spur']['optimum']:6.1f} | out {r['out_spur']['before']:6.1f} "
           f"{r['out_spur']['after']:6.1f} {r['out_spur']['optimum']:6.1f} | "
+          f"err {r['interleave']['after']:6.1f} {r['interleave']['optimum']:6.1f} | "
           f"t {fmt(r['converge'])} {fmt(r['converge_coef'])} | q {r['qualified']}/{r['blocks']} "
-          f"bf {r['b_frozen']} far {r['far_blocks']} Bcost {r['b_cost']:.2f} D1 {r['d1']:.3f} "
-          f"c {r['c']:.2f} D {r['dnorm']:+.4f}", flush=True)
+          f"frozen S {r['s_frozen']} B {r['b_frozen']} alt {r['alt_held']} "
+          f"Bcost {r['b_cost']:.2f} D1 {r['d1']:.3f} c {r['c']:.2f}", flush=True)
 
 
 def report(result):
@@ -510,8 +503,6 @@ def main():
     parser.add_argument("--gear-json", help="gear set overriding the proposed one")
     parser.add_argument("--json", help="write every result here")
     parser.add_argument("--jobs", type=int, default=2, help="cases run at once")
-    parser.add_argument("--far", action="store_true",
-                        help="drive B from the better of the lag and far estimates (model option)")
     parser.add_argument("--magnitude", action="store_true", help="run the engine in magnitude mode")
     parser.add_argument("--model", default=os.path.join(ROOT, "dv", "model", "chg_model.c"),
                         help="model source to link")
@@ -532,17 +523,6 @@ def main():
              if not prefixes or any(spec["name"].startswith(p) for p in prefixes)]
     # cases of 2^24 samples or more need several GB each and run one at a time
     heavy = lambda spec: spec.get("words", args.words) * BUILDS[spec["build"]][0] >= 1 << 24
-    # With the far estimate, B freezes in every block only where the fit
-    # itself cannot place B.
-    threshold = 2.0 ** -PROPOSED["bfreeze_shift"]
-    for lanes in (4, 8, 16) if args.far else ():
-        worst, where = freeze_conditioning(lanes, threshold)
-        ok = worst < threshold
-        print(f"B freeze check, {lanes} lanes: largest D1 where every lag freezes {worst:.4f} "
-              f"(noise {where}), threshold {threshold:.4f}: {'pass' if ok else 'FAIL'}", flush=True)
-        passed += ok
-        failed += not ok
-
     done = {}
     for workers, group in ((args.jobs, [s for s in specs if not heavy(s)]),
                            (1, [s for s in specs if heavy(s)])):

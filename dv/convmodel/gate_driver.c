@@ -119,7 +119,6 @@ struct options {
   long        tail;
   int         enable;
   int         errors;
-  int         far;
   int         writes;
   unsigned    write_addr[MAX_WRITES];
   unsigned    write_data[MAX_WRITES];
@@ -137,7 +136,7 @@ struct block_report {
 static void usage(void)
 {
   fprintf(stderr,
-          "usage: gate_driver LANES WIDTH COEF_W LANE_FILE [-w ADDR=DATA]... [-e] [-x] [-f]\n"
+          "usage: gate_driver LANES WIDTH COEF_W LANE_FILE [-w ADDR=DATA]... [-e] [-x]\n"
           "                   [-n CLOCKS] [-o OUTPUT_FILE] [-t TAIL_WORDS]\n");
   exit(2);
 }
@@ -153,8 +152,6 @@ static void parse(int argc, char **argv, struct options *opt)
       opt->enable = 1;
     } else if (!strcmp(argv[i], "-x")) {
       opt->errors = 1;
-    } else if (!strcmp(argv[i], "-f")) {
-      opt->far = 1;
     } else if (!strcmp(argv[i], "-w") && i + 1 < argc && opt->writes < MAX_WRITES) {
       char *eq = strchr(argv[++i], '=');
 
@@ -179,41 +176,26 @@ static void parse(int argc, char **argv, struct options *opt)
  * Snapshot figures
  * ============================================================================ */
 
-/* Leading-one factor c = P / 2^L(P) and D / ((LANES - 1) P^2), in floating
- * point from the snapshot sums. */
-static void snapshot_figures(void *model, int lanes, double *c, double *d_norm)
+/* Leading-one factor c = P / 2^L(P), in floating point from the snapshot
+ * sums. */
+static double snapshot_factor(void *model, int lanes)
 {
   int    n     = (int)chg_model_snap(model, 11, 0);
   double words = (double)(1L << n);
-  double mean[CHG_MODEL_MAX_LANES];
-  double pw = 0.0, lg = 0.0, pr = 0.0, cross, cp = 0.0;
+  double pw    = 0.0;
   int    lane, top = 0;
 
-  for (lane = 0; lane < lanes; lane++)
-    mean[lane] = (double)chg_model_snap(model, 0, lane) / words;
   for (lane = 0; lane < lanes; lane++) {
-    double mu2 = mean[lane] * mean[lane] * words;
-    double mp  = mean[lane] * mean[(lane + 1) % lanes] * words;
+    double mean = (double)chg_model_snap(model, 0, lane) / words;
 
-    pw += (double)chg_model_snap(model, 1, lane) - mu2;
-    lg += (double)chg_model_snap(model, 3, lane) - mu2;
-    pr += (double)chg_model_snap(model, 2, lane) - mp;
-    if (lane < lanes - 1)
-      cp += mp;
+    pw += (double)chg_model_snap(model, 1, lane) - mean * mean * words;
   }
   pw /= lanes;
-  lg /= lanes;
-  pr /= lanes;
-  cross = (double)chg_model_snap(model, 5, 0) + (double)chg_model_snap(model, 6, 0) - 2.0 * cp;
-  if (pw <= 0.0) {
-    *c = 0.0;
-    *d_norm = 0.0;
-    return;
-  }
+  if (pw <= 0.0)
+    return 0.0;
   while (pw >= (double)(2ULL << top) && top < 62)
     top++;
-  *c = pw / (double)(1ULL << top);
-  *d_norm = (pw * cross - 2.0 * (lanes - 1) * lg * pr) / ((lanes - 1) * pw * pw);
+  return pw / (double)(1ULL << top);
 }
 
 /* Errors of the last decided block, for the direction check and the noise
@@ -272,7 +254,6 @@ int main(int argc, char **argv)
     fprintf(stderr, "build %d/%d/%d not supported by the model\n", lanes, width, coef_w);
     return 2;
   }
-  chg_model_option(model, CHG_MODEL_OPT_FAR, opt.far);
 
   /* reset, then two edges through the synchronizer */
   memset(data, 0, sizeof data);
@@ -354,13 +335,12 @@ int main(int argc, char **argv)
     busy_before = busy;
 
     if (report.pending && report.reads == 0) {
-      double c, d_norm;
       int    field, lane;
       static const char names[] = "KGSB";
 
-      snapshot_figures(model, lanes, &c, &d_norm);
-      printf("block %ld clock %ld verdict 0x%03x metric %u status 0x%06x c %.5f dnorm %.6f",
-             block, report.clock, report.verdict, report.metric, report.status, c, d_norm);
+      printf("block %ld clock %ld verdict 0x%04x metric %u status 0x%06x c %.5f d %d",
+             block, report.clock, report.verdict, report.metric, report.status,
+             snapshot_factor(model, lanes), (int)chg_model_snap(model, 13, 0));
       for (field = 0; field < 4; field++) {
         printf(" A%c", names[field]);
         for (lane = 0; lane < lanes; lane++)
