@@ -233,47 +233,71 @@ which the new snapshot is visible. The delay is the same for every build
 ------------
 
 The sequence starts on the clock after ``snap_valid``. The error former reads
-the snapshot in pass 1 (sums over the lanes, verdict) and pass 2 (one lane's
-errors per step, streamed to the adaptation engine and the guard). The
-adaptation engine writes each lane of the shadow bank, if the block
-qualified, and signals done after the last lane, once per block whether or
-not it qualified. The guard then decides. The settings (QUAL, GUARD, the
-gears, MAGNITUDE and the clamps in force) are read during the sequence, so a
-write that acts by the end of cycle T+5 applies to the block.
+the snapshot in pass 1 (sums over the lanes, correlations, normal-matrix
+figures, verdict) and pass 2 (one lane's errors per step, streamed to the
+adaptation engine and the guard). The adaptation engine writes each lane of
+the shadow bank, if the block qualified, and signals done after the last
+lane, once per block whether or not it qualified. The guard then decides. The
+settings (QUAL, GUARD, FREEZE, the gears, MAGNITUDE and the clamps in force)
+are read during the sequence, so a write that acts by the end of cycle T+5
+applies to the block.
 The sequence has a fixed length for each build. With ``snap_valid`` high in
 cycle T+5, the guard's decision is issued in cycle T+5+SEQ_LEN, where
-SEQ_LEN = 3*LANES + 35. Of this, LANES + 3 cycles are the common-mode hold
-pass of section 6.5. ``seq_busy`` is high from cycle T+6 to cycle
-T+5+SEQ_LEN inclusive. The decision takes effect at the end of its cycle: the
-last-good copy, the revert, the swap request, the gear change and the
-interrupt causes are all visible in the next cycle. Units that finish early
-wait for the fixed decision cycle. The next block start is issued at D0 no
-earlier than cycle T+122, so the sequence ends at least 34 cycles before it
-at 16 lanes. An assertion checks that ``seq_busy`` is low whenever a block
-start is issued.
+SEQ_LEN = 3*LANES + 55. Of this, LANES + 3 cycles are the common-mode hold
+pass of section 6.5 and 20 cycles are the serial products of pass 1 (section
+5.3). ``seq_busy`` is high from cycle T+6 to cycle T+5+SEQ_LEN inclusive. The
+decision takes effect at the end of its cycle: the last-good copy, the
+revert, the swap request, the gear change and the interrupt causes are all
+visible in the next cycle. Units that finish early wait for the fixed
+decision cycle. The next block start is issued at D0 no earlier than cycle
+T+122, so at 16 lanes the sequence ends 14 cycles before it. An assertion
+checks that ``seq_busy`` is low whenever a block start is issued.
 
 The notation below uses integer arithmetic. ``a >>> s`` is an arithmetic
 shift right (rounding toward minus infinity). ``trunc(a, s)`` is a divided by
 2^s rounded toward zero (sign(a) * (abs(a) >> s)) for s >= 0 and a << -s for
-s < 0. ``sat(a)`` saturates to the symmetric range of EW = C + 7 bits,
-+-(2^(EW-1) - 1). ``L(a)`` is the position of the leading one of a positive
-a (L(1) = 0). Lane indices are taken modulo LANES. EF = C + 4 is the number
-of fraction bits of the normalized errors, and MF = 4.
+s < 0. ``sat_X(a)`` saturates to the symmetric range +-(2^(X-1) - 1) of X
+bits, and ``sat(a)`` is sat_EW(a). ``L(a)`` is the position of the leading
+one of a positive a (L(1) = 0). Lane indices are taken modulo LANES. EF =
+C + 4 is the number of fraction bits of every normalized value, and MF = 4.
+The widths used below are listed in the following table.
+
+=====  ==========  =========================================================
+Name   Bits        Holds
+=====  ==========  =========================================================
+EW     C + 7       normalized correlations and errors (range +-4)
+WW     C + 8       gradient weights (range +-8)
+PW     C + 12      weight products, prod() (range +-128)
+HW     C + 16      row sums h', unsigned
+DW     C + 26      products of the freeze test, prod_DW()
+GW     C + 11      the B gradient e_b
+=====  ==========  =========================================================
+
+``prod(a, b)`` is sat_PW(trunc(a * b, EF)) and ``prod_DW(a, b)`` is
+sat_DW(trunc(a * b, EF)). Every product of two normalized values is taken
+through one of them or through trunc(a * b, EF) where the result is shown
+to fit.
 
 5.2 Mean removal
 ----------------
 
 For each lane the error former forms the mean with MF fraction bits and the
-mean-removed sums.
+mean-removed sums. d is the far lag of the snapshot (always 2 at two lanes).
 
 .. code-block:: text
 
    mu[m]    = mean[m] >>> (n - MF)                      (W + MF + 1 bits)
-   c2[m]    = (mu[m] * mu[m])   << (n - 2*MF)
-   cp[m]    = (mu[m] * mu[m+1]) << (n - 2*MF)
-   pw[m]    = power[m] - c2[m]                         (signed)
-   lg[m]    = lag[m]   - c2[m]
-   pr[m]    = pair[m]  - cp[m]
+   c(m, j)  = (mu[m] * mu[m+j]) << (n - 2*MF)
+   pw[m]    = power[m] - c(m, 0)                       (signed)
+   lg[m]    = lag[m]   - c(m, 0)
+   pr[m]    = pair[m]  - c(m, 1)
+   fr[m]    = far[m]   - c(m, d)
+
+   A_near   = (near_sum - sum over m of c(m, d - 1)) >>> LB
+   A_wide   = (wide_sum - sum over m of c(m, d + 1)) >>> LB
+
+At two lanes m + 3 is lane m + 1, so the mean part of wide_sum is
+2 * c(0, 1), as its products are counted twice.
 
 5.3 Pass 1
 ----------
@@ -284,82 +308,131 @@ Pass 1 sums over the lanes and forms the block figures.
 
    P      = (sum of pw[m])   >>> LB
    P_raw  = (sum of power[m]) >> LB
-   A_lag  = (sum of lg[m])   >>> LB
    A_pair = (sum of pr[m])   >>> LB
+   A_far  = (sum of fr[m])   >>> LB
    A_mean = (sum of mean[m]) >>> LB
-   X      = cross_minus + cross_plus - 2 * (sum over m = 0..LANES-2 of cp[m])
 
    norm(v) = sat(trunc(v, L(P) - EF))        (defined when P > 0)
 
-   nP = norm(P)    nL = norm(A_lag)    nR = norm(A_pair)    nX = norm(X >>> LB)
+   R0 = norm(P)        R1 = norm(A_pair)    Rd = norm(A_far)
+   Rn = norm(A_near)   Rw = norm(A_wide)    R2 = Rd if d = 2, else Rn
 
-   D  = ((nP * nX) << LB) - 2 * (LANES - 1) * nL * nR
-   b_freeze   = abs(D) < (((LANES - 1) * nP * nP) >> BFREEZE_SHIFT)
-   d_negative = D < 0
+R0 to Rw are the all-lane correlations at lags 0, 1, d, d - 1 and d + 1, and
+R2 the one at lag 2. When P <= 0 the block is frozen for low power, and
+every normalized value, weight, product, row sum, freeze flag and error of
+G, S and B below is zero.
 
-D is the sensitivity of the bandwidth error to B, scaled by (LANES - 1) and
-2^(2*EF). X sums LANES - 1 lane positions, so it is scaled down by LB before
-normalization to keep nX within the error range. When P <= 0 the block is
-frozen for low power, and nP, nL, nR, nX, D, b_freeze, d_negative and the errors e_g, e_s and e_b of pass 2 are all
-zero.
+5.3.1 Gradient weights
+^^^^^^^^^^^^^^^^^^^^^^
 
-5.3.1 Second B estimate
-^^^^^^^^^^^^^^^^^^^^^^^
+Each statistic of lane m moves with the coefficients of the lanes in its
+product by a first-order sensitivity, its weight. The weights are held in WW
+bits and saturated there.
 
-D is a difference of correlations near lag LANES and vanishes on ordinary
-noise bands (flat noise from 0 to 0.373 or 0 to 0.115 of the full rate at
-eight lanes). B is then observed through far[m] at lag d, with the
-sensitivity
+=====  ==============  ===================  =======================
+Field  power, w_P      pair, w_1            far, w_d
+=====  ==============  ===================  =======================
+G      2 * R0          R1                   Rd
+S      0               R0 - R2              Rn - Rw
+B      4 * R1          R0 + R2              Rn + Rw
+=====  ==============  ===================  =======================
+
+A pair or far product moves with the S of its second lane with the opposite
+sign (s_S = -1, s_G = s_B = +1). At two lanes the pair errors of G and B and
+the far difference of S cancel between the lanes, so w_1 of G and B and w_d
+of S are set to zero there.
+
+5.3.2 Normal matrix and row sums
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Eleven weight products are formed one per cycle on one multiplier, and
+c(F', F) is c(F, F').
 
 .. code-block:: text
 
-   D_far = P * (R(d-1) + R(d+1)) - 2 * R(1) * R(d)
+   c_P(F, F') = prod(w_P(F), w_P(F'))     for (F, F') in GG, GB, BB
+   c_1(F, F') = prod(w_1(F), w_1(F'))     for (F, F') in GG, GB, SB, BB
+   c_d(F, F') = prod(w_d(F), w_d(F'))     for (F, F') in GG, GB, SB, BB
 
-where R(j) is the all-lane correlation at lag j. R(1) is A_pair and R(d) the
-lane average of far[m]. The other lag of the pair, R(d-1) or R(d+1), was
-measured by an earlier window, because d steps through 2, 3 and 4. The error
-former holds the lane-averaged far sum of the last qualified block of each
-lag, H[j] for j = 2, 3 and 4, with its block length n_j and a valid flag. The
-held values are cleared at reset.
+The entry of the block's normal matrix between field F of lane m and field F'
+of lane m + k collects the products by lane distance k, taken modulo LANES
+(c_P is zero for S):
 
 .. code-block:: text
 
-   zr[m]  = far[m] - ((mu[m] * mu[m+d]) << (n - 2*MF))
-   A_far  = (sum of zr[m]) >>> LB
-   nZ     = norm(A_far)
-   f(0) = nP    f(1) = nR    f(d) = nZ
-   f(j) = norm(H[j] >>> (n_j - n))           for j = d - 1 or d + 1, j >= 2
+   E(F, F', 0)           += c_P + (1 + s_F * s_F') * (c_1 + c_d)
+   E(F, F', 1)           += s_F' * c_1
+   E(F, F', LANES - 1)   += s_F  * c_1
+   E(F, F', d)           += s_F' * c_d
+   E(F, F', LANES - d)   += s_F  * c_d
 
-   D_far  = nP * (f(d-1) + f(d+1)) - 2 * nR * nZ
+Distances that fall on one residue are added before the magnitude is taken
+(at four lanes d = 2 gives one entry at 2, and d = 3 adds the far terms to
+distances 3 and 1, at two lanes every far term falls on 0). The row sum of
+B is a Gershgorin bound on the loop gain of any lane pattern of B:
 
-A held sum of a longer block is shifted right, and one of a shorter block is
-shifted left. D_far is formed when LANES > 2, d is 2 or 3 and the held
-figures it needs are valid. The far estimate is selected when (LANES - 1) * abs(D_far) > abs(D).
-When it is selected, b_freeze = (LANES - 1) * abs(D_far) < (((LANES - 1) *
-nP * nP) >> BFREEZE_SHIFT) and d_negative = D_far < 0. Otherwise both follow
-D as above. At the end of a qualified block A_far is written to H[d] with
-n_d = n.
+.. code-block:: text
 
-The selection leaves B frozen only where both sensitivities are small. The
-least-squares fit of the lane filter is then poorly conditioned as well,
-because its B column differs from the G column only through the second
-derivative of the input. This holds for single tones, DC and inputs whose
-spectrum is concentrated near DC, fs/4 or fs/2. The threshold is
-2^-BFREEZE_SHIFT of (LANES - 1) * nP^2, 1/64 at reset.
+   h'(B) = sum over F' in G, S, B and k = 0 .. LANES-1 of abs(E(B, F', k))
 
-The C model forms the second estimate under a model option (``gate.py
---far``), which is off in every RTL comparison. The engine accumulates
-far[m] and shows it in the statistics window, and its error former drives B
-from D alone. Section 9.4 gives the evaluation and the reason.
+h'(B) is unsigned in HW bits. The freeze test of section 5.3.3 needs E(G, G,
+0), E(G, B, 0) and E(B, B, 0) besides.
 
-The lag steps through three values because every fixed lag misses some
-inputs. Lag 2 has no sensitivity on bands symmetric about fs/4 (0.15 to 0.35
-of the full rate), where all odd-lag correlations are zero. The sum
-zr[m] + zr[m-d] in pass 2 weights the neighbors m - d and m + d with half the
-weight of lane m, so a lane pattern with cos(d * theta) = -1 is not observed
-(theta = pi/2 for d = 2, the pattern +1, +1, -1, -1 at eight lanes, and
-theta = pi for d = 3). Lag 4 blocks supply H[4] for the lag 3 estimate and
-use D alone.
+5.3.3 Freezes
+^^^^^^^^^^^^^
+
+A field is frozen in a block in which the input does not observe it apart
+from the other fields.
+
+.. code-block:: text
+
+   P2      = c_P(G, G) >>> 2
+   h_G     = E(G, G, 0)     h_B = E(B, B, 0)     h_GB = E(G, B, 0)
+   det     = prod_DW(h_G, h_B) - prod_DW(h_GB, h_GB)
+   s_gain  = prod(R0, w_1(S))
+
+   b_freeze   = det < (prod_DW(h_G, P2) >>> B_DET_SHIFT)
+                or c_P(B, B) + 2 * c_d(B, B) < (P2 >>> B_SENS_SHIFT)
+   s_freeze   = s_gain < (P2 >>> S_SENS_SHIFT)
+   b_alt_hold = d = 3 or c_P(B, B) + 4 * c_d(B, B) < (P2 >>> ALT_SHIFT)
+
+det is the part of B's sensitivity that G does not share, cross-multiplied
+so that no divide is needed. It is exactly zero on any single tone, where
+every weight of B is 2 cos(w) times that of G. The second B test covers bands
+symmetric about fs/4 and white noise, where B is seen only through the pair
+sums that it shares with S. s_gain is the sensitivity of e_s to S. In
+b_alt_hold blocks no statistic observes the alternating B pattern (weights
+(-1)^m), which the hold pass then removes (section 6.5). The shifts are the
+fields of FREEZE (interface specification, section 5.8), 10 at reset.
+
+5.3.4 Step shifts
+^^^^^^^^^^^^^^^^^
+
+Each of G, S and B gets a signed step shift r that converts its error into
+the correction the block measured, in coefficient LSB, with the largest loop
+gain of section 5.3.2 counted once more:
+
+.. code-block:: text
+
+   r_G = 5
+   r_S = L(s_gain) - EF + 6                 (0 when s_gain <= 0)
+   r_B = L(h'(B)) - C                        (0 when h'(B) = 0)
+
+One LSB of G moves e_g by 16 c with c = P/2^L(P) below 2, one LSB of S moves
+e_s by up to 32 s_gain/2^EF (the alternating pattern), and trunc(e_b, r_B)
+is at most half the Gauss-Newton step of B. The shifts are 6 bits, signed.
+
+5.3.5 Schedule
+^^^^^^^^^^^^^^
+
+Pass 1 reads the lanes as before and adds three mean products per lane
+(c(m, d - 1), c(m, d) and c(m, d + 1)) to the two it had. After the
+normalization it takes 20 cycles: the eleven weight products and s_gain are
+issued one per cycle, h'(B) and h_G, h_B and h_GB are added as the products
+return, and the three prod_DW products follow. The verdict is
+issued once all of them have been compared, before the first error of pass
+2. These are the 20 cycles counted in SEQ_LEN.
+
 
 5.4 Qualifier
 -------------
@@ -392,10 +465,8 @@ each lane then sees a DC (even multiples) or an alternating sequence (odd
 multiples) on top of its noise, which the lag test cannot separate. The
 leading-one comparison places the coherent threshold within a factor of four.
 
-The verdict (qualified, reasons, b_freeze, d_negative, b_far) is issued
-once per block, before the first error of pass 2. b_far is set when the far
-estimate is selected, which only the C-model option does, so the engine
-reports it as zero.
+The verdict (qualified, reasons, b_freeze, s_freeze, b_alt_hold) is issued
+once per block, before the first error of pass 2.
 
 5.5 Pass 2
 ----------
@@ -408,39 +479,33 @@ Pass 2 forms the errors of lanes 0 to LANES-1 in order.
    e_g = norm(pw[m] - P)
    s   = norm(pr[m] - pr[m-1])
    h   = norm(pw[m+1] - pw[m-1])
-   e_s = sat(trunc(nP * s - ((nR * h) >>> 1), EF))
-   a   = norm(lg[m] - A_lag)
-   e_b = sat(trunc(nP * a - nL * e_g, EF))
+   e_s = sat(trunc(R0 * s - ((R1 * h) >>> 1), EF))
+   u   = norm(pr[m] + pr[m-1] - 2 * A_pair)
+   v   = norm(fr[m] + fr[m-d] - 2 * A_far)
+   e_b = sat_GW(trunc(w_P(B) * e_g, EF) + trunc(w_1(B) * u, EF)
+                + trunc(w_d(B) * v, EF))
 
-The pair difference of lane m also holds the gain errors of its neighbors,
-(g[m+1] - g[m-1]) times the lag-one product, which on low-band inputs
-outweighs the skew term. e_s removes it by cross-multiplication with the
-power difference of the neighbors, in the same way as e_b removes the gain
-part of the lag product. With two lanes both neighbors are one lane and h is
-zero.
+e_b is the gradient of the squared lane-to-lane error of the block's power,
+pair and far sums with respect to B of lane m, which the weights of section
+5.3.1 make exact to first order. Each of its three terms fits in EF + 6
+bits. The pair difference of lane m also holds the gain errors of its
+neighbours, (g[m+1] - g[m-1]) times the lag-one product, which on low-band
+inputs outweighs the skew term. e_s removes it by cross-multiplication with
+the power difference of the neighbours. With two lanes both neighbours are
+one lane, h is zero and m - d is m.
 
-When the far estimate is selected, e_b is formed from far[m] instead.
-
-.. code-block:: text
-
-   v   = norm(zr[m] + zr[m-d] - 2 * A_far)
-   u   = norm(2 * pw[m] + pw[m+d] + pw[m-d] - 4 * P)
-   e_b = sat(trunc(nP * v - ((nZ * u) >>> 1), EF))
-
-zr[m] + zr[m-d] holds the products of lane m with both lanes at distance d,
-so the skew of lane m cancels. Its gain part, R(d) times the gains of lane m
-(twice) and of lanes m - d and m + d, is removed with the same combination of
-lane powers. The remaining sensitivity to B is D_far times 2*B[m] + B[m-d] +
-B[m+d]. With four lanes m - 2 and m + 2 are one lane.
-
-The errors are streamed whether or not the block qualified, with ``last``
-set on lane LANES-1.
+Each lane takes five multiplies of WW by EW bits (R0 * s, R1 * h and the
+three terms of e_b). The errors are streamed whether or not the block
+qualified, with ``last`` set on lane LANES-1. e_k, e_g and e_s are EW bits
+wide and e_b is GW bits wide.
 
 5.6 Guard metric
 ----------------
 
-The guard metric is the sum over the lanes of abs(e_k) + abs(e_g) + abs(e_s)
-+ abs(e_b), held in EW + LB + 2 bits.
+The guard metric is the sum over the lanes of abs(e_k) + abs(e_g) +
+abs(e_s) + abs(e_b), where e_s is left out in s_freeze blocks and e_b in
+b_freeze blocks. It is held in GW + LB + 2 bits.
+
 
 6. Adaptation
 =============
@@ -465,8 +530,8 @@ Field  Direction dir                          Skipped when
 =====  =====================================  ================================
 K      +sign(e_k)                             e_k = 0
 G      -sign(e_g)                             e_g = 0
-S      -sign(e_s)                             e_s = 0
-B      -sign(e_b), negated when d_negative    e_b = 0 or b_freeze
+S      -sign(e_s)                             e_s = 0 or s_freeze
+B      -sign(e_b)                             e_b = 0 or b_freeze
 =====  =====================================  ================================
 
 A skipped field keeps its active value, and its step state is unchanged.
@@ -493,18 +558,34 @@ as 1):
    run'    = run + 1 if last known and neither smaller nor larger, else 0
    last'   = dir, known
 
-The increment uses q'. It is 2^x LSB, with x = q' in sign mode and
-x = L(abs(e)) - q' in magnitude mode, limited to 0 to C - 2 in both. Because
-q is first brought within the bounds of the mode, a change of MAGNITUDE or of
-the gear settings takes effect at the next update of each field. Section 9.1
-gives the shift bounds that keep the magnitude-mode loop gain below one.
+The step uses q'. For G, S and B it also uses the field's step shift r of
+section 5.3.4, and Lz(a) is L(a) for a > 0 and 0 for a = 0:
+
+=====  ==========================================  ==============================
+Field  Sign mode                                   Magnitude mode
+=====  ==========================================  ==============================
+K      2^x, x = min(q', Lz(abs(e_k) >> 1))         2^x, x = L(abs(e_k)) - q'
+G      2^x, x = min(q', Lz(trunc(abs(e), r)))      trunc(abs(e), q' + r)
+S      same as G                                   same as G
+B      same as G                                   same as G
+=====  ==========================================  ==============================
+
+x is limited to 0 to C - 2, and a magnitude-mode step of G, S or B to 1 to
+2^(C-2) LSB. In sign mode the step is thus capped at the power of two at or
+below the correction that the block itself measured (half the error of K),
+so a step that doubled during a long run of one sign cannot carry a lane past
+the others, and two lanes that close on each other in one block cannot pass.
+In magnitude mode the loop gain of G, S and B is at most 2^-q' on every
+input. Because q is first brought within the bounds of the mode, a change of
+MAGNITUDE or of the gear settings takes effect at the next update of each
+field.
 
 6.3 New value
 -------------
 
 .. code-block:: text
 
-   v = c + dir * 2^x                       (c from the active bank, C + 2 bits)
+   v = c + dir * step                      (c from the active bank, C + 2 bits)
    if LEAK_SHIFT != 0:  v = v - sign(v) * (abs(v) >> LEAK_SHIFT)
    c' = min(max(v, MIN), MAX)              (clamps in force)
 
@@ -559,6 +640,20 @@ and a hold pass writes every lane of the shadow bank again, one lane per
 cycle, with c - corr clamped to the clamps in force. A frozen block changes
 neither the sum nor the carry.
 
+In a b_alt_hold block (section 5.3.3) the hold pass also removes the
+alternating component of B's changes, which no statistic of the block
+observes. With the alternating sum a = sum over m of (-1)^m times the change
+of B in lane m, it forms
+
+.. code-block:: text
+
+   t_a     = a + alt_carry
+   corr_a  = (t_a + LANES/2) >>> LB
+   alt_carry' = t_a - corr_a * LANES
+
+and writes B of lane m as c - corr - (-1)^m * corr_a, clamped. At two lanes
+this keeps B unchanged in such a block.
+
 A field is not corrected in a block in which a clamp limited one of its
 lanes in pass 2 (the value before the clamp lay outside it). Its hold pass
 writes c unchanged and the carry is kept. The correction would otherwise
@@ -568,7 +663,8 @@ and they would follow about LANES times slower than the step rule intends.
 The carry belongs to a bank. At a good decision the engine keeps, beside the
 last-good copy, the carry that the active bank was formed with (the carry
 before the block's own hold), and a revert loads that carry together with
-the last-good bank. The carry is cleared at reset and when a commit lands.
+the last-good bank. alt_carry is kept and loaded in the same way. Both are
+cleared at reset and when a commit lands.
 
 After every update the lane sum of each field thus differs from its value at
 the last reset or commit by the carry alone, so the all-lane mean stays

@@ -152,6 +152,7 @@ Address    Name             Access  Contents
 0x024      QUAL             RW      qualifier settings
 0x028      CLIP_LIMIT       RW      clipping freeze limit
 0x02C      GUARD            RW      guard and gear settings
+0x030      FREEZE           RW      field freeze thresholds
 0x040      GEAR_ACQ         RW      acquisition gear, 8 words
 0x060      GEAR_TRK         RW      tracking gear, 8 words
 0x080      COUNTERS         RO      12 event counters
@@ -256,19 +257,25 @@ Bits   Field         Description
 5:0    REASONS       disabled, aborted, low power, clipping, degenerate,
                      coherent (bits 0 to 5)
 6      QUALIFIED     no freeze reason
-7      B_FREEZE      B frozen for small D (or D_far when B_FAR is set)
-8      D_NEGATIVE    sign of D (or D_far when B_FAR is set)
+7      B_FREEZE      B frozen: its sensitivity apart from G, or outside the
+                     pair sums, below the FREEZE threshold
+8      S_FREEZE      S frozen: its sensitivity below the FREEZE threshold
 9      GOOD          the block was good
 10     REVERT        the block was reverted
 11     VALID         a block has been decided since reset
-12     B_FAR         e_b was formed from far
+12     B_ALT_HOLD    the alternating component of B's changes was removed
 =====  ============  ========================================================
 
-B_FAR is set only by the C model with its second B estimate switched on. The
-RTL does not form that estimate yet and reads bit 12 as zero.
+B_FREEZE, S_FREEZE and B_ALT_HOLD are formed for every block with power,
+qualified or not, and are clear when the block has no power. The tests are
+given in section 5.3.3 of the design specification.
 
-5.8 QUAL (0x024), CLIP_LIMIT (0x028) and GUARD (0x02C), RW
-----------------------------------------------------------
+5.8 QUAL (0x024), CLIP_LIMIT (0x028), GUARD (0x02C) and FREEZE (0x030), RW
+---------------------------------------------------------------------------
+
+The fields are listed below. Unlisted bits read as zero. Each FREEZE shift
+sets its threshold at 2^-shift of the squared block power (of h_G times it
+for B_DET_SHIFT, design specification section 5.3.3).
 
 ==========  =======  ===============  =====  ===================================
 Register    Bits     Field            Reset  Use
@@ -279,8 +286,12 @@ QUAL        20:16    COH_SHIFT        4      coherent test on alt sums
 QUAL        28:24    MEAN_SHIFT       2      coherent test on mean spread
 CLIP_LIMIT  24:0     CLIP_LIMIT       16     clipping freeze limit
 GUARD       3:0      REVERT_COUNT     4      bad blocks before a revert
-GUARD       12:8     BFREEZE_SHIFT    6      B freeze threshold
 GUARD       31:16    ACQ_UPDATES      64     updates before tracking
+FREEZE      4:0      B_DET_SHIFT      10     B freeze, sensitivity apart from G
+FREEZE      12:8     B_SENS_SHIFT     10     B freeze, sensitivity outside the
+                                             pair sums
+FREEZE      20:16    S_SENS_SHIFT     10     S freeze
+FREEZE      28:24    ALT_SHIFT        10     alternating B hold at lag 2
 ==========  =======  ===============  =====  ===================================
 
 5.9 GEAR_ACQ (0x040) and GEAR_TRK (0x060), RW
