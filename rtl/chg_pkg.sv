@@ -49,12 +49,13 @@ package chg_pkg;
   localparam int NUM_REASONS    = 6;
   localparam int NUM_CAUSES     = 9;
   localparam int SNAP_DELAY     = 5;
-  localparam int SEQ_EXTRA      = 32;
+  localparam int SEQ_EXTRA      = 52;
   localparam int HOLD_EXTRA     = 3;
   localparam int SPAN_W         = 3;
   localparam int FAR_LAG_MIN    = 2;
   localparam int FAR_LAG_MAX    = 3;
   localparam int FAR_LAG_W      = 2;
+  localparam int STEP_SHIFT_W   = 6;
 
   // coefficient fields, in bank order
   localparam int FIELD_K = 0;
@@ -109,6 +110,11 @@ package chg_pkg;
     return cfg.coef_w + 7;
   endfunction
 
+  // the B gradient of pass 2
+  function automatic int grad_w(chg_cfg_t cfg);
+    return cfg.coef_w + 11;
+  endfunction
+
   function automatic int acc_w(chg_cfg_t cfg);
     return cfg.coef_w + cfg.width + 4;
   endfunction
@@ -144,7 +150,7 @@ package chg_pkg;
   endfunction
 
   function automatic int metric_w(chg_cfg_t cfg);
-    return err_w(cfg) + lane_bits(cfg) + 2;
+    return grad_w(cfg) + lane_bits(cfg) + 2;
   endfunction
 
   // ==========================================================================
@@ -177,7 +183,10 @@ package chg_pkg;
     logic [SHIFT_W-1:0]   degen_shift;
     logic [SHIFT_W-1:0]   coh_shift;
     logic [SHIFT_W-1:0]   mean_shift;
-    logic [SHIFT_W-1:0]   bfreeze_shift;
+    logic [SHIFT_W-1:0]   b_det_shift;
+    logic [SHIFT_W-1:0]   b_sens_shift;
+    logic [SHIFT_W-1:0]   s_sens_shift;
+    logic [SHIFT_W-1:0]   alt_shift;
     logic [COUNT_W-1:0]   clip_limit;
     logic [3:0]           revert_count;
     logic [15:0]          acq_updates;
@@ -199,6 +208,7 @@ package chg_pkg;
   localparam logic [APB_ADDR_W-1:0] ADDR_QUAL        = 12'h024;
   localparam logic [APB_ADDR_W-1:0] ADDR_CLIP_LIMIT  = 12'h028;
   localparam logic [APB_ADDR_W-1:0] ADDR_GUARD       = 12'h02C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_FREEZE      = 12'h030;
   localparam logic [APB_ADDR_W-1:0] ADDR_GEAR_ACQ    = 12'h040;
   localparam logic [APB_ADDR_W-1:0] ADDR_GEAR_TRK    = 12'h060;
   localparam logic [APB_ADDR_W-1:0] ADDR_COUNTERS    = 12'h080;
@@ -284,7 +294,10 @@ package chg_pkg;
     degen_shift:   5'd6,
     coh_shift:     5'd4,
     mean_shift:    5'd2,
-    bfreeze_shift: 5'd6,
+    b_det_shift:   5'd10,
+    b_sens_shift:  5'd10,
+    s_sens_shift:  5'd10,
+    alt_shift:     5'd10,
     clip_limit:    25'd16,
     revert_count:  4'd4,
     acq_updates:   16'd64

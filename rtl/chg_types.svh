@@ -86,7 +86,11 @@ typedef struct packed {
   logic                                  qualified;
   logic [chg_pkg::NUM_REASONS-1:0]       reasons;
   logic                                  b_freeze;
-  logic                                  d_negative;
+  logic                                  s_freeze;
+  logic                                  b_alt_hold;
+  logic signed [chg_pkg::STEP_SHIFT_W-1:0] shift_g;
+  logic signed [chg_pkg::STEP_SHIFT_W-1:0] shift_s;
+  logic signed [chg_pkg::STEP_SHIFT_W-1:0] shift_b;
 } chg_verdict_t;
 
 // one lane's errors, streamed in pass 2
@@ -97,7 +101,7 @@ typedef struct packed {
   logic signed [chg_pkg::err_w(CFG)-1:0] e_k;
   logic signed [chg_pkg::err_w(CFG)-1:0] e_g;
   logic signed [chg_pkg::err_w(CFG)-1:0] e_s;
-  logic signed [chg_pkg::err_w(CFG)-1:0] e_b;
+  logic signed [chg_pkg::grad_w(CFG)-1:0] e_b;
 } chg_err_t;
 
 // shadow write of one lane
