@@ -128,30 +128,27 @@ module chg_stats #(
   logic     term_sat;
   logic     window_odd;
 
+  function automatic sample_t word_at(sample_t word[LANES], sample_t after[LANES], int position);
+    return (position < LANES) ? word[position%LANES] : after[position%LANES];
+  endfunction
+
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      pair_right[lane]  = (lane + 1 < LANES) ? prev_y[(lane+1)%LANES] : next_y[(lane+1)%LANES];
-      far_right[lane]   = '0;
-      flank_right[lane] = '0;
+      pair_right[lane]  = word_at(prev_y, next_y, lane + 1);
       outer_right[lane] = '0;
 
-      // lag d
-      for (int lag = FAR_LAG_MIN; lag <= FAR_LAG_MAX; lag++) begin
-        if (far_lag == FAR_LAG_W'(lag) && lane + lag < 2 * LANES) begin
-          far_right[lane] = (lane + lag < LANES) ? prev_y[(lane+lag)%LANES] : next_y[(lane+lag)%LANES];
-        end
-      end
-
-      // lag 3 beside lag 2, lag 2 beside lag 3
-      if (lag_two && lane + 3 < 2 * LANES) begin
-        flank_right[lane] = (lane + 3 < LANES) ? prev_y[(lane+3)%LANES] : next_y[(lane+3)%LANES];
-      end else if (!lag_two) begin
-        flank_right[lane] = (lane + 2 < LANES) ? prev_y[(lane+2)%LANES] : next_y[(lane+2)%LANES];
+      // The far and flank products take lags 2 and 3 between them.
+      if (lag_two) begin
+        far_right[lane]   = word_at(prev_y, next_y, lane + 2);
+        flank_right[lane] = (lane + 3 < 2 * LANES) ? word_at(prev_y, next_y, lane + 3) : '0;
+      end else begin
+        far_right[lane]   = word_at(prev_y, next_y, lane + 3);
+        flank_right[lane] = word_at(prev_y, next_y, lane + 2);
       end
 
       // lag 4, wanted beyond four lanes only
       if (LANES > 4) begin
-        outer_right[lane] = (lane + 4 < LANES) ? prev_y[(lane+4)%LANES] : next_y[(lane+4)%LANES];
+        outer_right[lane] = word_at(prev_y, next_y, lane + 4);
       end
     end
   end
