@@ -288,6 +288,21 @@ package chg_tb_pkg;
     return $sqrt(-2.0 * $ln(uniform())) * $cos(TWO_PI * uniform());
   endfunction
 
+  typedef real lane_values_t [MAX_LANES];
+
+  // Input words with their ideal samples and slopes, for an offline fit
+  class lane_record;
+    lane_values_t code  [$];
+    lane_values_t ideal [$];
+    lane_values_t slope [$];
+
+    function void add(lane_values_t taken, lane_values_t lane_ideal, lane_values_t lane_slope);
+      code.push_back(taken);
+      ideal.push_back(lane_ideal);
+      slope.push_back(lane_slope);
+    endfunction
+  endclass
+
   // Tones, DC and noise as every lane sees them, each lane with its own
   // gain, offset (LSB) and sampling delay (full-rate periods), rounded and
   // limited to the sample width. Frequencies are in cycles per full-rate
@@ -312,6 +327,7 @@ package chg_tb_pkg;
     bit     fresh;
     longint served;
     longint clipped;
+    lane_record record;
 
     // each tone turned by each lane's delay
     real    turn_cos [];
@@ -418,6 +434,7 @@ package chg_tb_pkg;
       real       value;
       longint    code;
       int        index;
+      lane_values_t taken;
       if (stale) retune();
       word       = idle_word();
       word.valid = 1'b1;
@@ -447,7 +464,9 @@ package chg_tb_pkg;
           if (ovr_on_clip) word.ovr[m] = 1'b1;
         end
         word.sample[m] = MAX_SLOT'(code);
+        taken[m]       = real'(code);
       end
+      if (record != null) record.add(taken, ideal, slope);
       served++;
       fresh = 1'b1;
       return word;
@@ -589,6 +608,11 @@ package chg_tb_pkg;
 
   typedef class bank_fit;
 
+  // full-rate signal of the front end
+  localparam int FRONT_NOISE = 0;
+  localparam int FRONT_TONE  = 1;
+  localparam int FRONT_BAND  = 2;
+
   // --------------------------------------------------------------------------
   // Colored noise through a three-tap front end per lane
   // --------------------------------------------------------------------------
@@ -601,6 +625,14 @@ package chg_tb_pkg;
   class adc_front_end extends adc_source;
     real    pole;
     real    rms;
+    int     kind;
+    real    tone_freq;
+    real    tone_amp;
+    real    tone_phase;
+    real    band_taps [$];
+    real    band_line [$];
+    real    band_drive;
+    longint at;
     real    gain     [MAX_LANES];
     real    offset   [MAX_LANES];
     real    skew_tap [MAX_LANES];
@@ -633,9 +665,55 @@ package chg_tb_pkg;
       band_tap[lane] = lane_band;
     endfunction
 
+    // Switching the kind takes effect from the next word formed, so one
+    // word holds samples of both signals.
+    function void set_tone(real frequency, real amplitude);
+      kind       = FRONT_TONE;
+      tone_freq  = frequency;
+      tone_amp   = amplitude;
+      tone_phase = TWO_PI * uniform();
+    endfunction
+
+    // white noise through a Hann-windowed sinc filter passing low to high
+    function void set_band(real low, real high, real band_rms, int taps = 63);
+      real centre;
+      real arg;
+      real weight;
+      real power;
+      band_taps.delete();
+      band_line.delete();
+      centre = (taps - 1) / 2.0;
+      power  = 0.0;
+      for (int i = 0; i < taps; i++) begin
+        arg    = real'(i) - centre;
+        weight = (arg == 0.0) ? 2.0 * (high - low) :
+                 ($sin(TWO_PI * high * arg) - $sin(TWO_PI * low * arg)) / (3.141592653589793 * arg);
+        weight = weight * (0.5 - 0.5 * $cos(TWO_PI * (i + 1) / (taps + 1)));
+        band_taps.push_back(weight);
+        band_line.push_back(gauss());
+        power += weight * weight;
+      end
+      band_drive = band_rms / $sqrt(power);
+      kind       = FRONT_BAND;
+    endfunction
+
     function real advance();
-      state = pole * state + drive * gauss();
-      return state;
+      real value;
+      at++;
+      case (kind)
+        FRONT_TONE: return tone_amp * $sin(TWO_PI * tone_freq * real'(at) + tone_phase);
+        FRONT_BAND: begin
+          void'(band_line.pop_front());
+          band_line.push_back(gauss());
+          value = 0.0;
+          foreach (band_taps[i]) value += band_taps[i] * band_line[i];
+          return band_drive * value;
+        end
+        default: begin
+          state = pole * state + drive * gauss();
+          return state;
+        end
+      endcase
     endfunction
 
     virtual function adc_word_t next();

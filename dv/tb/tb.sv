@@ -1129,6 +1129,7 @@ module tb #(
 
 `include "tb_tests.svh"
 `include "tb_calibration_tests.svh"
+`include "tb_bandwidth_tests.svh"
 
   // ==========================================================================
   // Run

@@ -52,6 +52,12 @@
     return real'(coef_field(bank[lane], field)) - field_mean(bank, field);
   endfunction
 
+  // least-squares value of a field, in field LSB
+  function automatic real fit_field(bank_fit fit, int lane, int field);
+    return fit.solution[lane][(field == FIELD_K) ? 3 : (field == FIELD_G) ? 0 :
+                              (field == FIELD_S) ? 1 : 2] * field_scale(field);
+  endfunction
+
   function automatic real abs_real(real value);
     return (value < 0.0) ? -value : value;
   endfunction
@@ -262,8 +268,7 @@
     for (int f = 0; f < NUM_FIELDS; f++) begin
       optimum_mean[f] = 0.0;
       for (int m = 0; m < L; m++) begin
-        optimum[m][f] = fit.solution[m][(f == FIELD_K) ? 3 : (f == FIELD_G) ? 0 :
-                                        (f == FIELD_S) ? 1 : 2] * field_scale(f);
+        optimum[m][f] = fit_field(fit, m, f);
         optimum_mean[f] += optimum[m][f] / L;
       end
     end
@@ -377,8 +382,11 @@
     real       others;
     real       distance;
     string     mode;
+    real       fitted_others;
+    real       fitted;
     bit [31:0] verdict;
     chg_bank_t bank;
+    bank_fit   fit;
     block_log2 = 0;
     blocks     = 60;
     void'($value$plusargs("log2=%d", block_log2));
@@ -407,15 +415,29 @@
              cm_delta[FIELD_K], cm_delta[FIELD_G], cm_delta[FIELD_S], cm_delta[FIELD_B], mode);
 
     // the last check sees the update of block blocks - 1
+    fit       = new(L);
+    front.fit = fit;
     for (int b = 0; b <= blocks; b++) cm_block(verdict);
+    front.fit = null;
     cm_summary("outlier");
+    require(fit.solve_lanes(), "least-squares fit of the input stream is singular");
 
     read_bank(ADDR_BANK_ACTIVE, bank);
+    for (int m = 0; m < L; m++) begin
+      $display("outlier: lane %0d K %0d, G %0d, S %0d, B %0d LSB", m, coef_field(bank[m], FIELD_K),
+               coef_field(bank[m], FIELD_G), coef_field(bank[m], FIELD_S),
+               coef_field(bank[m], FIELD_B));
+    end
     for (int f = 0; f < NUM_FIELDS; f++) begin
-      others   = real'(field_sum(bank, f, hot)) / (L - 1);
-      distance = real'(coef_field(bank[hot], f)) - others;
-      $display("outlier: %s of lane %0d at %.1f LSB from the others' mean %.1f (started %0d)",
-               field_name(f), hot, distance, others, cm_delta[f]);
+      others        = real'(field_sum(bank, f, hot)) / (L - 1);
+      distance      = real'(coef_field(bank[hot], f)) - others;
+      fitted_others = 0.0;
+      for (int m = 0; m < L; m++) begin
+        if (m != hot) fitted_others += fit_field(fit, m, f) / (L - 1);
+      end
+      fitted = fit_field(fit, hot, f) - fitted_others;
+      $display("outlier: %s of lane %0d at %.1f LSB from the others' mean %.1f (started %0d, least squares %.1f over %0d words)",
+               field_name(f), hot, distance, others, cm_delta[f], fitted, fit.words);
       if (f == FIELD_B) continue;
       expect_true(abs_real(distance) <= 0.75 * abs_real(real'(cm_delta[f])),
                   $sformatf("%s of the outlier closed a quarter of its distance", field_name(f)));

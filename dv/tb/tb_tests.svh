@@ -2226,6 +2226,50 @@
   // on every lane (the bank must move each to the opposite sign), one lane's
   // gain off by +gain percent (finding R2), and the largest offsets of
   // opposite signs on two lanes (finding R8, no revert allowed).
+  // Interleaving error of the recorded input words corrected by their
+  // least-squares bank, rounded to field LSB, through the lane filter with
+  // its output rounding. Returns 0 when the fit is singular.
+  function automatic bit optimum_error(lane_record record, output real error, output real signal);
+    bank_fit fit_of;
+    lane_fit out_fit;
+    longint  field [MAX_LANES][4];
+    longint  acc;
+    longint  rounded;
+    longint  rest;
+    longint  x;
+    longint  previous;
+    longint  following;
+    longint  half;
+    fit_of = new(L);
+    foreach (record.code[i]) fit_of.add(record.code[i], record.ideal[i]);
+    if (!fit_of.solve_lanes()) return 1'b0;
+    for (int m = 0; m < L; m++) begin
+      for (int i = 0; i < 3; i++) field[m][i] = longint'(fit_of.solution[m][i] * real'(longint'(1) << TF));
+      field[m][3] = longint'(fit_of.solution[m][3] * real'(longint'(1) << KF));
+    end
+
+    out_fit = new(L);
+    half    = longint'(1) << (TF - 1);
+    for (int i = 1; i + 1 < record.code.size(); i++) begin
+      for (int m = 0; m < L; m++) begin
+        x         = longint'(record.code[i][m]);
+        previous  = longint'((m == 0) ? record.code[i - 1][L - 1] : record.code[i][m - 1]);
+        following = longint'((m == L - 1) ? record.code[i + 1][0] : record.code[i][m + 1]);
+        acc       = (x << TF) + field[m][0] * x + field[m][1] * (following - previous) +
+                    field[m][2] * (following + previous) - (field[m][3] << (W - 3));
+        rounded   = acc >>> TF;
+        rest      = acc - (rounded << TF);
+        if (rest > half || (rest == half && rounded[0])) rounded++;
+        if (rounded > longint'(FULL_SCALE) - 1) rounded = longint'(FULL_SCALE) - 1;
+        if (rounded < -longint'(FULL_SCALE)) rounded = -longint'(FULL_SCALE);
+        out_fit.add(m, real'(rounded), record.ideal[i][m], record.slope[i][m]);
+      end
+    end
+    error  = out_fit.error_power();
+    signal = out_fit.power_x;
+    return 1'b1;
+  endfunction
+
   task automatic test_loop(string pattern);
     int        acq_blocks;
     int        trk_blocks;
@@ -2249,6 +2293,13 @@
     real       lane_mean;
     real       largest;
     real       coef_mean;
+    real       level_db;
+    real       rms;
+    real       optimum;
+    real       optimum_signal;
+    real       before_db;
+    real       after_db;
+    real       optimum_db;
     int        expected_sign;
     int        field;
     bit [31:0] verdict;
@@ -2259,13 +2310,16 @@
     trk_blocks = 4;
     block_log2 = 10;
     gain_pct   = 1;
+    rms        = FULL_SCALE / 8.0;
+    level_db   = 20.0 * $log10(1.0 / 8.0);
     void'($value$plusargs("blocks=%d", acq_blocks));
+    if ($value$plusargs("level=%f", level_db)) rms = FULL_SCALE * 10.0 ** (level_db / 20.0);
     void'($value$plusargs("trk_blocks=%d", trk_blocks));
     void'($value$plusargs("log2=%d", block_log2));
     void'($value$plusargs("magnitude=%d", magnitude));
     void'($value$plusargs("gain=%d", gain_pct));
     synth_setup(block_log2);
-    synth.add_band(8, 0.01, 0.15, FULL_SCALE / 8.0, 0.02, 1 << block_log2);
+    synth.add_band(8, 0.01, 0.15, rms, 0.02, 1 << block_log2);
     hot  = $urandom_range(L - 1);
     cold = (hot + 1 + $urandom_range(L - 2)) % L;
     case (pattern)
@@ -2281,14 +2335,18 @@
     wait_block_log2(block_log2);
     expect_write(ADDR_CTRL, CTRL_CLEAR, 1'b0);
 
-    // uncorrected stream
+    // uncorrected stream, and the same words through their least-squares bank
     wait_block_start();
     fit.clear();
-    fit_on = 1'b1;
+    fit_on       = 1'b1;
+    synth.record = new();
     wait_block_start();
     fit_on       = 1'b0;
     error_before = fit.error_power();
     signal       = fit.power_x;
+    require(optimum_error(synth.record, optimum, optimum_signal),
+            "least-squares fit of the input words is singular");
+    synth.record = null;
     $display("loop: %s before adaptation:%s", pattern, fit.image());
     expect_write(ADDR_CTRL, CTRL_ENABLE | (magnitude ? CTRL_MAGNITUDE : 0), 1'b0);
 
@@ -2322,9 +2380,26 @@
     error_after = fit.error_power();
     $display("loop: %s after %0d blocks (%0d qualified):%s", pattern, blocks_run, qualified,
              fit.image());
-    $display("loop: %s interleaving error %.1f dBc before, %.1f dBc after", pattern,
-             10.0 * $log10(error_before / signal), 10.0 * $log10(error_after / signal));
-    expect_true(error_after * 100.0 < error_before, "interleaving error fell by 20 dB");
+    before_db  = 10.0 * $log10(error_before / signal);
+    after_db   = 10.0 * $log10(error_after / signal);
+    optimum_db = 10.0 * $log10(optimum / optimum_signal);
+    $display("loop: %s at %.2f dB of full scale rms, interleaving error %.1f dBc before, %.1f dBc after, least-squares bank %.1f dBc",
+             pattern, level_db, before_db, after_db, optimum_db);
+
+    // At 8 bits the output rounding leaves most of a 1% correction
+    // undone, so the least-squares bank itself falls short of 20 dB.
+    if (W == 8) begin
+      expect_true(after_db <= optimum_db + 1.5,
+                  "interleaving error within 1.5 dB of the least-squares bank's");
+      if (optimum_db <= before_db - 20.0) begin
+        expect_true(error_after * 100.0 < error_before, "interleaving error fell by 20 dB");
+      end else begin
+        $display("loop: no 20 dB check, the least-squares bank is only %.1f dB below the uncorrected error",
+                 before_db - optimum_db);
+      end
+    end else begin
+      expect_true(error_after * 100.0 < error_before, "interleaving error fell by 20 dB");
+    end
     read_value(ADDR_COUNTERS + 12'(4 * COUNT_REVERTS), value);
     compare(CHECK_SPEC, "REVERTS counter", 64'(0), 64'(value));
     compare(CHECK_SPEC, "reverted blocks seen", 64'(0), 64'(reverts));
