@@ -16,7 +16,9 @@ second review of the plan worked four further cases (S1 to S4). Later changes
 of the architecture were each read by a reviewer who had not written them:
 the magnitude-mode shift and the common-mode hold (S5, S6 and the A rows) and
 the far statistic with its second bandwidth estimate (B1 to B6 found while it
-was designed, B7 to B9 by its review). Every finding, its fix and the test or
+was designed, B7 to B9 by its review). The review of the revised bandwidth
+estimate, which drives every field by the gradient of the lane-to-lane error,
+found G1 to G7. Every finding, its fix and the test or
 run that covers it are listed below. The severity is high where the fault
 corrupts data or stops calibration, and medium where it degrades a figure or
 needs an unusual sequence.
@@ -294,3 +296,84 @@ needs an unusual sequence.
        and clear on any unqualified block, enable, commit or revert before
        the estimate can be used.
      - Not covered, because the engine does not use the held sums.
+   * - G1
+     - The magnitude-mode increment scaled by the field's own normalizer h
+       ignores the coupling to neighbouring lanes and other fields. An
+       alternating skew pattern at lag 3 gives g_S = 2 h_S s, so every block
+       overshoots at q = 1, and on the tone at 0.0503 fs, where G and B are
+       collinear, the largest gain factor is 2.68 (2.83 at 16 lanes, 2.90 on
+       noise 0 to 0.05 fs at 16 lanes).
+     - high
+     - The normalizer h' is the Gershgorin row sum of the block's normal
+       matrix (own weights and the absolute coupling to the neighbouring
+       lanes and the other fields), and the shift is q + L(h') + 1. The
+       misadjustment is predicted from the gain of each pattern.
+     - ``make misadjust`` and ``make gate GATE_OPTIONS=--magnitude`` on the
+       tone and on noise 0 to 0.05 fs at 8 and 16 lanes, the error-former
+       unit bench for h'. ``outlier`` and ``g3_switch`` in magnitude mode at
+       top level.
+   * - G2
+     - The sign-mode cap at abs(g) >> L(h) lets two lanes pass each other,
+       because each lane's gradient also counts its neighbour's distance and
+       both move in the same block. At b2w14c20 with a skew difference of
+       4194 LSB both lanes move 4096 LSB, the difference goes to -3998 LSB
+       and the other lane moves twice its bound of 2098 LSB.
+     - high
+     - The cap is abs(g) >> (L(h') + 1).
+     - ``outlier`` on every build in sign and magnitude mode (top level,
+       ``regress.list``).
+   * - G3
+     - A per-field normalizer cannot see that B acts like G. On a single
+       tone every statistic sees B as 2 cos(w) times G, the fit is singular,
+       and yet B is not frozen. B then holds part of a lane's gain
+       correction, which returns as an error at high frequency once the
+       input turns broadband. At two lanes in lag-3 blocks G and B see only
+       the power.
+     - high
+     - B freezes when h_B h_G - h_GB^2 is below a programmed fraction of
+       h_G P^2. It is zero on any tone, about 5e-6 on noise 0.02 to 0.08 fs
+       and 0.03 to 0.42 on the wideband cases.
+     - ``g3_switch`` (top level): tone at 3297/65536 fs and -1 dBFS, then
+       noise 0 to 0.45 fs at -16 dBFS. B must hold on the tone, and G and B
+       must reach the least-squares values of the noise. The B-frozen counts
+       of ``make gate`` on tones.
+   * - G4
+     - On noise 0.15 to 0.35 fs at lag 2, R(1) = R(3) = 0, so B is seen only
+       through the pair sums that it shares with S and is not frozen. A skew
+       error on lane 0 moves B of lanes 1 and 7 and raises the interleaving
+       error from 3.51 s^2 to 4.04 s^2. On this band the alternating B
+       pattern is invisible at every lag.
+     - high
+     - B also freezes when 16 R(1)^2 + 2 (R(d-1) + R(d+1))^2 is small. The
+       common-mode hold removes the alternating component of B's increments
+       in lag-3 blocks and in lag-2 blocks where 16 R(1)^2 + 4 (R(1) +
+       R(3))^2 is small.
+     - ``make gate`` cases 0.15 to 0.35 fs and white noise with B's
+       alternating component checked. ``g4_drift`` (``long.list``): tracking
+       on noise 0.15 to 0.35 fs with the drift of B bounded.
+   * - G5
+     - At two lanes h counts weights whose errors are always zero, so the
+       real loop gain is 0.21 to 0.49 of the design value, and on noise 0 to
+       0.05 fs at lag 2 S is not frozen although it is not observed.
+     - medium
+     - At two lanes h' counts only the live terms.
+     - ``make gate`` at two lanes in sign and magnitude mode.
+   * - G6
+     - At two lanes, lag 3 for lane 1 and R(4) reach word k + 2, which
+       neither the guard word nor the aborted flag covers, so an invalid word
+       there zeroes products silently.
+     - medium
+     - At two lanes d stays at 2, and the weight correlations use lane
+       positions that reach one word ahead at most.
+     - ``g6_gap`` (top level, b2w8c14 and b2w14c20): an invalid word on the
+       word after the window aborts the block, one two words after the
+       window's last word does not, and the model checks pass in every block.
+   * - G7
+     - h grows roughly as the square of the least-squares sensitivity, so a
+       threshold like the former 1/64 freezes S on noise 0 to 0.03 fs where
+       the fit still resolves it, at a cost of about 2 dB on the 14-bit
+       builds.
+     - medium
+     - Per-field thresholds set from the model, starting near 2^-10 of
+       P^2, and a 14-bit low-band gate case.
+     - ``make gate``, 14-bit low-band case.

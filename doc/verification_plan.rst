@@ -67,8 +67,8 @@ Run              Command                  CI   Content
 lint             ``make lint``            yes  Verilator -Wall and slang, six builds
 model self-test  ``make model-test``      yes  ``test_model.c``
 unit tests       ``make unit-test``       yes  ``unit.list``, two benches on three builds
-top tests        ``make top-test``        yes  ``regress.list``, 186 runs on six builds,
-                                               175 pass and 11 known failures
+top tests        ``make top-test``        yes  ``regress.list``, 203 runs on six builds,
+                                               24 of them known failures
 Verilator tests  ``make verilator-test``  yes  ``verilator.list``, 14 top and 4 unit runs
 elaboration      ``make elab``            yes  synthesis elaboration check, six builds
 mutants          ``make mutants``         yes  32 rows, 31 killed, M10 waived as equivalent
@@ -77,7 +77,7 @@ algorithm gate   ``make gate``            no   results in design specification s
 misadjustment    ``make misadjust``       no   results in design specification section 9.1
 RTL targets      ``make targets``         no   design specification section 9.3, and the
                                                bandwidth case below
-long tests       ``make long-test``       no   ``long.list``, 224 top runs
+long tests       ``make long-test``       no   ``long.list``, 226 top runs
 synthesis        ``make synth``           no   default build and b16w14c20
 coverage         ``make coverage``        yes  99.3% of lines, 98.4% of branches, 44 of 44
                                                cover points hit (section 4)
@@ -85,12 +85,15 @@ layout           ``make pnr``             no   b2w8c14 laid out, routed-netlist
                                                equivalence, default build at gate level
 ===============  =======================  ===  ============================================
 
-The known failures of ``regress.list`` are three runs of ``bandwidth`` (B
-does not reach its least-squares value), four runs of ``outlier`` (the
-other lanes' mean passes delta/LANES + 1 LSB on the way in) and four
-``loop`` runs of the 8-bit builds (the 20 dB reduction is out of reach
-with 8-bit quantization). ``known_failures.list`` also names six runs of
-``long.list`` of the same tests. The ``tracking_long`` runs pass on every
+The known failures of ``regress.list`` are six runs of ``bandwidth`` and
+four of ``g3_switch`` (B does not reach its least-squares value), eleven runs
+of ``outlier`` (the other lanes' mean passes delta/LANES + 1 LSB on the way
+in, or the outlier does not close a quarter of its distance) and three
+``loop`` runs of the 8-bit builds (G or S of some lanes against the sign of
+their mismatch). These are the results on the design with B driven from D,
+and the ``bandwidth``, ``g3_switch`` and ``outlier`` runs are the checks of
+the revised bandwidth estimate. ``known_failures.list`` also names six runs
+of ``long.list`` of the same tests. The ``tracking_long`` runs pass on every
 build, the two long runs of 2^25 words in tracking included.
 
 Case k of ``make targets`` has bandwidth mismatch alone, drawn within +-3% of
@@ -181,14 +184,16 @@ reset_converge  default, b2w8c14     resets during convergence, in the per-block
                                      window, write in the first cycle after reset, restart
 r9_revert       default, b16w14c20,  revert with the reset guard bounds in each gear: METRIC,        R9
                 b16w8c14             BAD_RUN, ARMED, counters, last-good bank in force
-loop            default, b4w14c20,   closed loop on gain, offset and skew mismatch into tracking:    none
-                b16w14c20, b2w14c20  error down 20 dB, no revert, fields against the lane mismatch
+loop            all                  closed loop on gain, offset and skew mismatch into tracking:    none
+                                     error down 20 dB (within 1.5 dB of the least-squares bank's
+                                     error on the 8-bit builds), no revert, fields against the
+                                     lane mismatch
 r2_gain         default, b16w14c20,  gain of one lane off by +1% or -1%: error down 20 dB, no        R2
                 b2w14c20             revert, G within 0.1% of its target
 r8_offset       default, b16w14c20,  largest offsets of opposite signs on two lanes with the reset   R8
                 b2w14c20             guard: error down 20 dB, no revert, K at each offset
-bandwidth       default, b2w14c20,   lanes that differ only in the symmetric outer tap of their      R1
-                b16w14c20            front end (up to 0.3%) on colored noise, enabled from reset,
+bandwidth       all                  lanes that differ only in the symmetric outer tap of their      R1
+                                     front end (up to 0.3%) on colored noise, enabled from reset,
                                      337920 words in blocks of 2^12: the bank less its lane mean
                                      matches the least-squares bank of the input (B within 10% of
                                      the largest B deviation, G and S within 25% of it, K within
@@ -198,20 +203,60 @@ tracking_long   default, b2w14c20,   mixed mismatch on colored noise from reset 
                                      and magnitude mode: after every update the all-lane mean of
                                      each field within 1 LSB of its value at the last reset,
                                      commit or revert
-outlier         default, b2w14c20,   one lane committed far from the others (K 4 LSB, G 1%, S and    R12
-                b16w14c20            B 0.2%), matched lanes, sign and magnitude mode: all-lane
+outlier         all                  one lane committed far from the others (K 4 LSB, G 1%, S and    R12,
+                                     B 0.2%), matched lanes, sign and magnitude mode: all-lane       G2
                                      mean held, the others' mean within delta/LANES + 1 LSB, the
                                      outlier closes a quarter of its distance in K, G and S
+g3_switch       default, b2w14c20,   tone at 3297/65536 of the full rate and -1 dBFS with gain,      G3
+                b16w14c20            offset, skew and bandwidth mismatch for 172032 words, then
+                                     noise from 0 to 0.45 at -16 dBFS for 337920 words, blocks of
+                                     2^12, sign mode (and magnitude mode on the default build): B
+                                     of every lane unchanged at every swap point of the tone, then
+                                     G and B less their lane means at the least-squares values of
+                                     the noise (B within 10% and G within 25% of the largest B
+                                     deviation)
+g6_gap          b2w8c14, b2w14c20    invalid word on the word after the window's last word in three  G6
+                                     blocks and two words after it in three others, blocks of
+                                     2^10: the first sets the reason aborted and SNAP_INFO aborted
+                                     and leaves UPDATES and the active bank unchanged, the second
+                                     qualifies and updates
 measure         no list              replays a converter-model file and records the output for       none
                                      ``make targets``
 ==============  ===================  ==============================================================  =======
 
-The colored noise of ``bandwidth``, ``tracking_long`` and ``outlier`` is
-first-order autoregressive at the full rate (pole 0.9, -18 dBFS rms), and
-each lane sees it through a three-tap front end of the lane filter's form,
-so the least-squares bank of the input undoes the mismatch to first order.
-The testbench fits that bank to the input words and their ideal samples,
-independently of the model. Each test also runs on ``long.list`` with the
+The colored noise of ``bandwidth``, ``tracking_long``, ``outlier`` and
+``g6_gap`` is first-order autoregressive at the full rate (pole 0.9, -18 dBFS
+rms, that is FULL_SCALE/8), and each lane sees it through a three-tap front
+end of the lane filter's form, so the least-squares bank of the input undoes
+the mismatch to first order. ``g3_switch`` and ``g4_drift`` pass a tone or
+windowed-sinc filtered white noise through the same front end, with levels
+in dB of a full-scale sine. The testbench fits that bank to the input words
+and their ideal samples, independently of the model. ``outlier`` prints the
+fitted difference of the outlier from the other lanes beside the bank's.
+
+On the 8-bit builds ``loop`` runs at -18 dBFS rms, where the output rounding
+leaves most of a 1% correction undone. The testbench therefore fits the
+least-squares bank to the input words of one block, runs them through the
+lane filter with that bank, rounded as the datapath rounds, and takes the
+interleaving error of the result as the optimum. The run must end within
+1.5 dB of it. The 20 dB reduction is checked wherever that optimum lies at
+least 20 dB below the uncorrected error, but no level reaches this on the
+8-bit builds. ``dv/convmodel/tb_optimum.py level`` (run with ``build/pylib`` on
+PYTHONPATH) computes the same figures
+over 16 draws of the test's mismatch and tones, as listed below in dBc.
+
+=============  ==============================  ==============================
+rms level      2 lanes: before / optimum       16 lanes: before / optimum
+=============  ==============================  ==============================
+-18 dBFS       -41.4 / -43.7                   -36.7 / -37.8
+-12 dBFS       -45.4 / -51.8                   -40.7 / -46.9
+-10 dBFS       -46.4 / -57.0                   -41.6 / -51.1
+-8 dBFS        -46.9 / -62.6                   -42.1 / -55.1
+=============  ==============================  ==============================
+
+The mean margin stays below 16 dB and the worst draw's below 10 dB, and from
+-11 dBFS up the eight tones reach full scale and clip, so no run at another
+level was added. Each test also runs on ``long.list`` with the
 reset gears, as listed below.
 
 ==============  ====================  ========================================================
@@ -222,7 +267,18 @@ bandwidth       default, b2w14c20,    2^21 words from the enable, the convergenc
 tracking_long   default               2^25 words in tracking, sign and magnitude mode, about
                                       6 minutes each
 outlier         default               100 blocks, sign and magnitude mode
+g4_drift        default, b16w14c20    noise from 0.15 to 0.35 of the full rate at -18 dBFS rms
+                                      with gain, offset and skew mismatch and equal bandwidths,
+                                      reset gears, sign mode, 2^24 words in tracking: B of
+                                      every lane less the lane mean within 4 * 2^q * sqrt(T) + 1
+                                      LSB of its value at the gear change after T tracking
+                                      blocks, q the tracking gear's upper B step bound
 ==============  ====================  ========================================================
+
+The ``g4_drift`` bound is that of the step size. With error signs no better
+than random, a sign update of 2^q LSB walks about 2^q * sqrt(T) LSB in T
+blocks, so the bound sits at four standard deviations. A steady pull of one
+step per block, the fault of finding G4, passes it after 16 blocks.
 
 The tests below are planned and do not exist yet.
 
@@ -484,4 +540,13 @@ S2     ``chg_adapt_tb`` (B negated by the sign of D), ``make gate``     unit in 
 S3     ``make gate`` flat-noise case measures the miss (about 3 dB)     open, known issue
 S4     ``block_edges``, an update replaces a shadow write made on the   in CI
        start edge of the first enabled block
+G1     ``make misadjust`` and ``make gate GATE_OPTIONS=--magnitude``,   gate not in CI, top in CI
+       ``outlier`` and ``g3_switch`` in magnitude mode                  (known failures)
+G2     ``outlier`` on every build in sign and magnitude mode            in CI (known failures)
+G3     ``g3_switch`` (B held on the tone, G and B at the least-squares  in CI (known failures)
+       values of the noise) and the B-frozen counts of ``make gate``
+G4     ``make gate`` cases 0.15 to 0.35 and white noise, ``g4_drift``   not in CI
+G5     ``make gate`` at two lanes in both modes                         not in CI
+G6     ``g6_gap`` at b2w8c14 and b2w14c20                               in CI
+G7     ``make gate``, 14-bit low-band case                              not in CI
 =====  ===============================================================  ===========================
