@@ -617,7 +617,8 @@ package chg_tb_pkg;
   // Colored noise through a three-tap front end per lane
   // --------------------------------------------------------------------------
 
-  // Full-rate first-order autoregressive noise u, and for lane m the sample
+  // Full-rate first-order autoregressive noise u (or a tone, or filtered
+  // white noise), and for lane m the sample
   // (1 + gain) u[t] + skew_tap (u[t+1] - u[t-1]) + band_tap (u[t+1] + u[t-1])
   // + offset, rounded and limited. The front end has the structure of the
   // lane filter, so the least-squares bank undoes it exactly to first order.
@@ -632,7 +633,7 @@ package chg_tb_pkg;
     real    band_taps [$];
     real    band_line [$];
     real    band_drive;
-    longint at;
+    longint sample_index;
     real    gain     [MAX_LANES];
     real    offset   [MAX_LANES];
     real    skew_tap [MAX_LANES];
@@ -699,9 +700,9 @@ package chg_tb_pkg;
 
     function real advance();
       real value;
-      at++;
+      sample_index++;
       case (kind)
-        FRONT_TONE: return tone_amp * $sin(TWO_PI * tone_freq * real'(at) + tone_phase);
+        FRONT_TONE: return tone_amp * $sin(TWO_PI * tone_freq * real'(sample_index) + tone_phase);
         FRONT_BAND: begin
           void'(band_line.pop_front());
           band_line.push_back(gauss());

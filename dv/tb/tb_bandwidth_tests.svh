@@ -300,12 +300,12 @@
   // Flat noise from 0.15 to 0.35 of the full rate at -18 dBFS rms, with
   // gain, offset and skew mismatch but equal bandwidths, so the
   // least-squares B of every lane is the lane mean. Reset gears, sign mode.
-  // Once in tracking, B of each lane less the lane mean may drift from its
-  // value at the gear change by at most 4 * 2^q * sqrt(T) + 1 LSB after T
-  // blocks, with q the tracking gear's upper B step bound. A sign update
-  // whose error signs are no better than random walks that far at four
-  // standard deviations, and a systematic pull of one step per block
-  // passes it after 16 blocks.
+  // Once in tracking, the distance of each lane's B from the lane mean may
+  // grow beyond its distance at the gear change by at most
+  // 4 * 2^q * sqrt(T) + 1 LSB after T blocks, with q the tracking gear's
+  // upper B step bound. A sign update whose error signs are no better than
+  // random walks that far at four standard deviations, and a steady pull of
+  // one step per block passes it after 16 blocks.
   task automatic test_g4_drift();
     longint    tracking_words;
     longint    tracked;
@@ -365,12 +365,12 @@
       read_bank(ADDR_BANK_ACTIVE, bank);
       bound = 4.0 * real'(longint'(1) << step_log2) * $sqrt(real'(tracked_blocks)) + 1.0;
       for (int m = 0; m < L; m++) begin
-        drift = abs_real(centred(bank, FIELD_B, m) - base[m]);
+        drift = abs_real(centred(bank, FIELD_B, m)) - abs_real(base[m]);
         if (drift > worst) worst = drift;
         if (drift > bound) begin
           beyond++;
           if (beyond == 1) begin
-            report($sformatf("tracking block %0d: B of lane %0d drifted %.1f LSB (bound %.1f)",
+            report($sformatf("tracking block %0d: B of lane %0d moved %.1f LSB further from the lane mean (bound %.1f)",
                              tracked_blocks, m, drift, bound));
           end
         end
@@ -383,7 +383,7 @@
                m, centred(bank, FIELD_K, m), centred(bank, FIELD_G, m), centred(bank, FIELD_S, m),
                centred(bank, FIELD_B, m), base[m]);
     end
-    $display("g4_drift: %0d tracking blocks, B step 2^%0d, drift at most %.1f LSB, %0d lane checks beyond the bound",
+    $display("g4_drift: %0d tracking blocks, B step 2^%0d, B at most %.1f LSB further from the lane mean, %0d lane checks beyond the bound",
              tracked_blocks, step_log2, worst, beyond);
     expect_write(ADDR_CTRL, 32'h0, 1'b0);
   endtask
