@@ -269,10 +269,11 @@ tracking_long   default               2^25 words in tracking, sign and magnitude
 outlier         default               100 blocks, sign and magnitude mode
 g4_drift        default, b16w14c20    noise from 0.15 to 0.35 of the full rate at -18 dBFS rms
                                       with gain, offset and skew mismatch and equal bandwidths,
-                                      reset gears, sign mode, 2^24 words in tracking: B of
-                                      every lane less the lane mean within 4 * 2^q * sqrt(T) + 1
-                                      LSB of its value at the gear change after T tracking
-                                      blocks, q the tracking gear's upper B step bound
+                                      reset gears, sign mode, 2^24 words in tracking: the
+                                      distance of B from the lane mean, its least-squares
+                                      value, grows by at most 4 * 2^q * sqrt(T) + 1 LSB over
+                                      its distance at the gear change after T tracking blocks,
+                                      q the tracking gear's upper B step bound
 ==============  ====================  ========================================================
 
 The ``g4_drift`` bound is that of the step size. With error signs no better
