@@ -68,7 +68,7 @@ lint             ``make lint``            yes  Verilator -Wall and slang, six bu
 model self-test  ``make model-test``      yes  ``test_model.c``
 unit tests       ``make unit-test``       yes  ``unit.list``, two benches on three builds
 top tests        ``make top-test``        yes  ``regress.list``, 203 runs on six builds,
-                                               24 of them known failures
+                                               179 pass and 24 known failures
 Verilator tests  ``make verilator-test``  yes  ``verilator.list``, 14 top and 4 unit runs
 elaboration      ``make elab``            yes  synthesis elaboration check, six builds
 mutants          ``make mutants``         yes  32 rows, 31 killed, M10 waived as equivalent
@@ -77,7 +77,7 @@ algorithm gate   ``make gate``            no   results in design specification s
 misadjustment    ``make misadjust``       no   results in design specification section 9.1
 RTL targets      ``make targets``         no   design specification section 9.3, and the
                                                bandwidth case below
-long tests       ``make long-test``       no   ``long.list``, 226 top runs
+long tests       ``make long-test``       no   ``long.list``, 228 top runs
 synthesis        ``make synth``           no   default build and b16w14c20
 coverage         ``make coverage``        yes  99.3% of lines, 98.4% of branches, 44 of 44
                                                cover points hit (section 4)
@@ -92,8 +92,8 @@ in, or the outlier does not close a quarter of its distance) and three
 ``loop`` runs of the 8-bit builds (G or S of some lanes against the sign of
 their mismatch). These are the results on the design with B driven from D,
 and the ``bandwidth``, ``g3_switch`` and ``outlier`` runs are the checks of
-the revised bandwidth estimate. ``known_failures.list`` also names six runs
-of ``long.list`` of the same tests. The ``tracking_long`` runs pass on every
+the revised bandwidth estimate. ``known_failures.list`` also names eight
+runs of ``long.list`` of the same tests. The ``tracking_long`` runs pass on every
 build, the two long runs of 2^25 words in tracking included.
 
 Case k of ``make targets`` has bandwidth mismatch alone, drawn within +-3% of
@@ -267,6 +267,8 @@ bandwidth       default, b2w14c20,    2^21 words from the enable, the convergenc
 tracking_long   default               2^25 words in tracking, sign and magnitude mode, about
                                       6 minutes each
 outlier         default               100 blocks, sign and magnitude mode
+g3_switch       default               reset gears, 2^21 words of the tone and 2^22 of the noise,
+                                      sign and magnitude mode
 g4_drift        default, b16w14c20    noise from 0.15 to 0.35 of the full rate at -18 dBFS rms
                                       with gain, offset and skew mismatch and equal bandwidths,
                                       reset gears, sign mode, 2^24 words in tracking: the
