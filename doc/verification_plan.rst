@@ -226,13 +226,14 @@ measure         no list              replays a converter-model file and records 
 
 The colored noise of ``bandwidth``, ``tracking_long``, ``outlier`` and
 ``g6_gap`` is first-order autoregressive at the full rate (pole 0.9, -18 dBFS
-rms, that is FULL_SCALE/8), and each lane sees it through a three-tap front
-end of the lane filter's form, so the least-squares bank of the input undoes
-the mismatch to first order. ``g3_switch`` and ``g4_drift`` pass a tone or
+rms, an rms of one eighth of full scale), and each lane sees it through a
+three-tap front end of the lane filter's form, so the least-squares bank of
+the input undoes the mismatch to first order. The testbench fits that bank to
+the input words and their ideal samples, independently of the model.
+``outlier`` prints the fitted difference of the outlier from the other lanes
+beside the bank's. ``g3_switch`` and ``g4_drift`` pass a tone or
 windowed-sinc filtered white noise through the same front end, with levels
-in dB of a full-scale sine. The testbench fits that bank to the input words
-and their ideal samples, independently of the model. ``outlier`` prints the
-fitted difference of the outlier from the other lanes beside the bank's.
+in dB of a full-scale sine.
 
 On the 8-bit builds ``loop`` runs at -18 dBFS rms, where the output rounding
 leaves most of a 1% correction undone. The testbench therefore fits the
@@ -241,9 +242,9 @@ lane filter with that bank, rounded as the datapath rounds, and takes the
 interleaving error of the result as the optimum. The run must end within
 1.5 dB of it. The 20 dB reduction is checked wherever that optimum lies at
 least 20 dB below the uncorrected error, but no level reaches this on the
-8-bit builds. ``dv/convmodel/tb_optimum.py level`` (run with ``build/pylib`` on
-PYTHONPATH) computes the same figures
-over 16 draws of the test's mismatch and tones, as listed below in dBc.
+8-bit builds. ``dv/convmodel/tb_optimum.py level`` (with ``build/pylib`` on
+the Python path) computes the same figures over 16 draws of the test's
+mismatch and tones, as listed below in dBc.
 
 =============  ==============================  ==============================
 rms level      2 lanes: before / optimum       16 lanes: before / optimum
@@ -256,8 +257,10 @@ rms level      2 lanes: before / optimum       16 lanes: before / optimum
 
 The mean margin stays below 16 dB and the worst draw's below 10 dB, and from
 -11 dBFS up the eight tones reach full scale and clip, so no run at another
-level was added. Each test also runs on ``long.list`` with the
-reset gears, as listed below.
+level was added.
+
+The long runs of these tests are listed below. They use the reset gears
+unless a block length is given.
 
 ==============  ====================  ========================================================
 Test            Builds                Long run
