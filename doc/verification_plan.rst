@@ -231,9 +231,10 @@ three-tap front end of the lane filter's form, so the least-squares bank of
 the input undoes the mismatch to first order. The testbench fits that bank to
 the input words and their ideal samples, independently of the model.
 ``outlier`` prints the fitted difference of the outlier from the other lanes
-beside the bank's. ``g3_switch`` and ``g4_drift`` pass a tone or
-windowed-sinc filtered white noise through the same front end, with levels
-in dB of a full-scale sine.
+beside the bank's. ``g3_switch`` passes a tone and then windowed-sinc
+filtered white noise through the same front end, with levels in dB of a
+full-scale sine as in the gate, and ``g4_drift`` passes such noise at
+-18 dBFS rms.
 
 On the 8-bit builds ``loop`` runs at -18 dBFS rms, where the output rounding
 leaves most of a 1% correction undone. The testbench therefore fits the
