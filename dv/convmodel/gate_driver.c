@@ -210,6 +210,9 @@ static void print_errors(void *model, int lanes)
     for (lane = 0; lane < lanes; lane++)
       printf(" %d", chg_model_error(model, field, lane));
   }
+  printf(" R");
+  for (field = 0; field < 4; field++)
+    printf(" %d", chg_model_state(model, 8 + field));
 }
 
 /* ============================================================================

@@ -16,12 +16,13 @@ import gate
 
 # steady-state variance factor of a sign update, sqrt(pi / 8)
 SIGN_FACTOR = np.sqrt(np.pi / 8.0)
-# mean of 2^L(e) / e for a mantissa spread evenly in log, 1 / (2 ln 2)
+# mean of 2^L(e) / e for a mantissa spread evenly in log, 1 / (2 ln 2),
+# for the power-of-two steps of K
 POWER_FACTOR = 1.0 / (2.0 * np.log(2.0))
 PERTURB = {"K": 4096, "G": 2048, "S": 2048, "B": 2048}
 
 # tracking shifts of the magnitude mode (SHIFT_MIN, SHIFT_SPAN) for K, G, S, B
-MAG_TRK = [(2, 0), (13, 0), (9, 0), (16, 0)]
+MAG_TRK = [(2, 0), (8, 0), (7, 0), (8, 0)]
 GEAR_MAG = 0x1C
 CTRL_ENABLE = 0x1
 CTRL_MAGNITUDE = 0x2
@@ -89,14 +90,18 @@ def sensitivities(driver, spec, periodic_file, bank, gears):
     return alpha
 
 
-def predicted(mode, sigma, alpha, index, gears):
+def predicted(mode, sigma, alpha, index, gears, step_shift):
     """Stationary variance in LSB^2 and time constant in blocks of one field.
     A magnitude update is proportional (LMS) while the error is well above
-    2^shift and falls back to the 1 LSB sign step below it."""
+    the shift and falls back to the 1 LSB step below it. G, S and B are
+    shifted by the block's own step shift as well."""
     if mode == "sign":
         step = 2.0 ** gears["trk"]["steps"][index][0]
         return SIGN_FACTOR * step * sigma + 1.0 / 12.0, sigma / (np.sqrt(2.0 / np.pi) * step)
-    gain = POWER_FACTOR * abs(alpha) * 2.0 ** -MAG_TRK[index][0]
+    if index == 0:
+        gain = POWER_FACTOR * abs(alpha) * 2.0 ** -MAG_TRK[index][0]
+    else:
+        gain = abs(alpha) * 2.0 ** -(MAG_TRK[index][0] + step_shift)
     proportional = gain * sigma ** 2 / (2.0 - gain)
     floor = SIGN_FACTOR * sigma
     if proportional >= floor:
@@ -183,7 +188,8 @@ def track(driver, spec, lane_file, words, case, optimum, alpha, weights, minimum
             tau = float("inf")
         else:
             sigma = noise / abs(alpha[field])
-            steady, tau = predicted(mode, sigma, alpha[field], index, gears)
+            step_shift = float(np.median([b["R"][index] for b in blocks]))
+            steady, tau = predicted(mode, sigma, alpha[field], index, gears, step_shift)
         # variance reached from zero error after t blocks, at the middle of the window
         t = 0.75 * len(blocks)
         reached = steady * (1.0 - np.exp(-2.0 * t / tau)) if np.isfinite(tau) else 0.0

@@ -641,6 +641,7 @@ struct chg_model {
   int           far_lag;
   int           snap_far_lag;
   int           last_error[FIELDS][LANES_MAX];
+  int           last_shift[FIELDS];
 
   /* sequence */
   int seq_count;
@@ -1306,6 +1307,7 @@ static void decide(struct chg_model *m, unsigned *causes)
   memcpy(m->last_error[CHG_FIELD_G], e_g, sizeof e_g);
   memcpy(m->last_error[CHG_FIELD_S], e_s, sizeof e_s);
   memcpy(m->last_error[CHG_FIELD_B], e_b, sizeof e_b);
+  memcpy(m->last_shift, shift, sizeof shift);
 
   if (qualified) {
     int q_min[FIELDS], q_max[FIELDS];
@@ -1849,6 +1851,8 @@ int chg_model_state(void *handle, int what)
   case 5:  return m->block_enabled;
   case 6:  return (int)m->block_log2;
   case 7:  return (int)m->index;
+  case 8: case 9: case 10: case 11:
+    return m->last_shift[what - 8];
   default: return 0;
   }
 }
