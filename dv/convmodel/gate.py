@@ -42,21 +42,22 @@ BUILDS = {"default": (8, 12, 18), "b2w14c20": (2, 14, 20), "b16w14c20": (16, 14,
           "b2w8c14": (2, 8, 14), "b16w8c14": (16, 8, 14), "b4w14c20": (4, 14, 20)}
 
 TAIL_WORDS = 1 << 16
+# spur figure of an output without spur bins
+NO_SPUR_DB = -2000.0
 CONVERGE_WORDS = 1 << 21
 
 # ============================================================================
 # Gears
 # ============================================================================
 
-# Proposed defaults, the reset values except the B step bounds, which let B
-# travel its range within the acquisition gear. Step bounds are (q_min,
+# Proposed defaults, equal to the reset values. Step bounds are (q_min,
 # q_max, q_init) per field K, G, S, B. Guard bounds are multiples of
 # LANES << (COEF_W - 1).
 PROPOSED = {
     "acq": {"block_log2": 14, "up_run": 2, "leak": 0,
-            "steps": [(2, 12, 8), (6, 11, 8), (6, 11, 7), (0, 3, 0)], "good": 1, "revert": 8},
+            "steps": [(2, 12, 8), (6, 11, 8), (6, 11, 7), (2, 11, 7)], "good": 1, "revert": 8},
     "trk": {"block_log2": 16, "up_run": 3, "leak": 0,
-            "steps": [(0, 2, 2), (2, 6, 6), (3, 6, 6), (0, 0, 0)], "good": 1, "revert": 8},
+            "steps": [(0, 2, 2), (2, 6, 6), (3, 6, 6), (0, 3, 3)], "good": 1, "revert": 8},
     "acq_updates": 64, "revert_count": 4, "freeze": (10, 10, 10, 10),
     "low_power": 4, "degen_shift": 6, "coh_shift": 4, "mean_shift": 2,
 }
@@ -216,6 +217,9 @@ def parse_blocks(text, lanes):
             for field in cm.FIELDS:
                 at = items.index("E" + field)
                 row["E" + field] = np.array(items[at + 1:at + 1 + lanes], dtype=np.int64)
+        if "R" in items:
+            at = items.index("R")
+            row["R"] = np.array(items[at + 1:at + 5], dtype=np.int64)
         blocks.append(row)
     return blocks
 
@@ -453,7 +457,14 @@ def verdicts(result):
     if expect == "report":
         return failed
     out = result["out_spur"]
-    if out["after"] > out["optimum"] + 1.5:
+    # An input that fills the band leaves no spur bins, so the interleaving
+    # error against the lane-average reference is held to the same figure.
+    if out["optimum"] < NO_SPUR_DB:
+        error = result["interleave"]
+        if error["after"] > error["optimum"] + 1.5:
+            failed.append("interleaving error %.1f dB above the optimum"
+                          % (error["after"] - error["optimum"]))
+    elif out["after"] > out["optimum"] + 1.5:
         failed.append("spur %.1f dB above the optimum" % (out["after"] - out["optimum"]))
     if expect == "target" and (result["converge"] is None
                                or result["converge"] > CONVERGE_WORDS):
@@ -488,6 +499,8 @@ def report(result):
         print("    B offset of the preset lane:", result["b_track"],
               "fraction toward zero %.3f, z %.2f" % result["b_toward"])
     out = result["out_spur"]
+    error = result["interleave"]
+    print(f"    interleaving error {error['after'] - error['optimum']:+.2f} dB against the optimum")
     print(f"    excess {out['after'] - out['optimum']:+.2f} dB, overrange words "
           f"{result['overrange']}, B rule {result['b_rule'][0] - result['b_rule'][1]}/"
           f"{result['b_rule'][0]}, exact words {result['exact_words']}/64, "
