@@ -774,32 +774,20 @@ uses the smallest step that keeps tau within a few hundred blocks. The
 acquisition gear starts from large steps and lets the step rule of
 section 6.2 bring q down, and the spectral-null warning of the same thesis
 (section 2.3, where a null in the input spectrum stretches convergence) is
-the reason for the B freeze on a small D.
+the reason for the freezes of section 5.3.3.
 
-In magnitude mode the increment is 2^(L(abs(e)) - r) for a shift r. With
-alpha the error per LSB of the field, the correction a block needs is
-e/alpha, so the loop gain of one update lies between alpha * 2^(-r-1) and
-alpha * 2^-r, and its mean over a mantissa spread evenly in log is
-g = alpha * 2^-r / (2 ln 2). The bounds on alpha follow from the error
-formulas of section 5.5, with c = P/2^L(P) below 2 and rho2 the input's
-correlation at two full-rate samples:
-
-=====  =================================  ===========  =========
-Field  alpha                              Bound        SHIFT_MIN
-=====  =================================  ===========  =========
-K      1 (e_k is in K LSB)                1            1
-G      16 c                               below 32     5
-S      16 c^2 (1 - rho2), twice that for  below 256    8
-       lanes of alternating sign
-B      taken equal to the S bound         below 256    8
-=====  =================================  ===========  =========
-
-With r at least SHIFT_MIN the gain of every update is below one on every
-input, and the acquisition gear starts there and lets the step rule raise r
-by up to SHIFT_SPAN. The B bound is an estimate from the size of the
-normalized terms and has not been derived exactly. The gain does not depend
-on the build, because e and the coefficient LSB scale alike with C (and
-with W for K), so the shift bounds are the same on every build.
+In magnitude mode the step of G, S and B is the error shifted right by q +
+r, where r is the block's step shift of section 5.3.4. With alpha the error
+per LSB of the field, the loop gain of one update is alpha * 2^-(q+r), which
+r keeps at or below 2^-q on every input: for G alpha is 16 c with c below 2
+and r = 5, for S alpha is at most 32 s_gain/2^EF (the alternating pattern),
+and for B the row sum h'(B) bounds the gain of every lane pattern of B. The
+shift bounds therefore no longer depend on the input, and the acquisition
+gear starts G, S and B at q = 0. K keeps its power-of-two step
+2^(L(abs(e_k)) - q), whose mean gain over a mantissa spread evenly in log is
+2^-q / (2 ln 2). The gain does not depend on the build, because e and the
+coefficient LSB scale alike with C (and with W for K), so the shift bounds
+are the same on every build.
 
 For the tracking gear the gradient-noise part of the same analysis, applied
 to a proportional update of gain g, gives
@@ -808,13 +796,15 @@ to a proportional update of gain g, gives
 
    V = g * sigma_c^2 / (2 - g) + 1/12        tau = 1/g     (blocks)
 
-as long as abs(e) is mostly above 2^r. Below that the increment is one LSB
-and the update is the sign update with delta = 1. The prediction takes the
+as long as the shifted error is mostly above one LSB. Below that the
+increment is one LSB and the update is the sign update with delta = 1. The prediction takes the
 larger of the two. The tracking shift is the smallest that keeps V near the
 sign-mode figure with tau within a few hundred blocks.
 
 The predicted and measured figures below were taken on the C model
-(``make misadjust``) with noise over 0.02 to 0.08 of the full rate, 127
+(``make misadjust``) before the revision of sections 5.3 and 6.2, with the
+former B error and magnitude-mode steps, and have not been measured again.
+The input was noise over 0.02 to 0.08 of the full rate, 127
 tracking blocks of 2^16 words, started from the least-squares bank with every
 step held at the floor of the tracking gear. V predicted is the variance
 reached at the middle of the measurement window.
@@ -856,8 +846,10 @@ large at 8 bits.
 The floor of the acquisition gear is the smallest q whose tau fits in the
 ACQ_UPDATES blocks of acquisition. With the error noise doubled at
 n = 14, G needs QMIN = 6 (tau is 101 blocks at 5 and 51 at 6). K and S
-already meet the rule with their floors of 2 and 6. B, whose error noise is
-far larger, meets it at no step and keeps its floor of 0.
+already meet the rule with their floors of 2 and 6. B takes the bounds of S
+in acquisition (Q_INIT 7, Q_MAX 11) with a floor of 2, and 3 to 0 in
+tracking, because the step cap of section 6.2 keeps its large steps from
+passing the target.
 
 The step rule of section 6.2 holds q up only while the error keeps its sign,
 so q reaches the floor of its gear once the error left is comparable with
@@ -881,127 +873,105 @@ section 5.9.
 9.2 Algorithm gate
 ------------------
 
-The C model, which the RTL matches bit for bit, was run in closed loop on the
-converter model (``make gate``): mismatch drawn within gain +-1%, offset
-+-0.5% of full scale, skew +-0.3% of the sample period and bandwidth +-3%,
-2^21 words from reset with the reset gears. The spur is measured on the
-corrected output over its last 2^16 words, against the same datapath run
-with the least-squares bank, and the excess is their difference in dB. The
-coefficient errors are rms over the lanes, in LSB, after removing each
-field's lane mean, which the engine does not observe. Settled is the word
-after which the spur stays within 1 dB of its steady level. Every build was
-run on noise over 0.02 to 0.08 and over 0 to 0.05 of the full rate at
--16 dBFS rms and on a tone at 3297/65536 of the full rate at -1 dBFS, with
-the results below.
+The C model was run in closed loop on the converter model (``make gate``):
+mismatch drawn within gain +-1%, offset +-0.5% of full scale, skew +-0.3% of
+the sample period and bandwidth +-3% (seed kestrel), 2^21 words from reset
+with the reset gears. The bandwidth cases (bw) keep the bandwidth mismatch
+and set the others to zero, and the switched case runs the low tone for the
+first half of the record and noise over 0 to 0.45 of the full rate for the
+second. Noise is at -16 dBFS rms and tones at -1 dBFS. The spur is measured
+on the corrected output over its last 2^16 words, against the same datapath
+run with the least-squares bank. The interleaving error is the power of the
+corrected lanes' deviation from their lane-average response, inside the
+signal band as well, relative to the signal, for the engine's bank and for
+the least-squares bank. White noise fills the band and leaves no spur bins,
+so its excess is that of the interleaving error. B is the rms distance of B
+from its least-squares value over the lanes, in LSB, after removing the lane
+mean. Frozen counts the qualified blocks (of 79) with S frozen, with B
+frozen and with the alternating B hold. Settled is the word after which the
+spur stays within 1 dB of its steady level. A case is met when the excess
+is at most 1.5 dB and it settled within 2^21 words.
 
-=========  ===============  ====  ====  ====  ====  ==========================  ======  =======
-Build      Case             K     G     S     B     Spur before/after/optimum   Excess  Settled
-=========  ===============  ====  ====  ====  ====  ==========================  ======  =======
-default    noise 0.02-0.08  18    384   686   710   -25.2 / -56.6 / -57.5       +0.82   0.79M
-           noise 0-0.05     10    114   556   490   -25.2 / -56.0 / -56.4       +0.40   0.30M
-           tone             8     10    14    0     -38.8 / -103.0 / -89.8      -13.21  1.34M
-b2w8c14    noise 0.02-0.08  85    73    33    26    -27.7 / -33.0 / -30.5       -2.48   0.16M
-           noise 0-0.05     85    75    32    28    -27.7 / -31.1 / -30.5       -0.52   0.16M
-           tone             84    74    32    0     -42.4 / -52.5 / -49.9       -2.56   0.19M
-b4w14c20   noise 0.02-0.08  8     9     30    1424  -26.7 / -71.3 / -71.4       +0.16   0.87M
-           noise 0-0.05     2     17    25    2910  -26.8 / -72.3 / -72.3       +0.09   1.09M
-           tone             4     12    18    0     -40.1 / -106.9 / -110.2     +3.34   1.34M
-b16w14c20  noise 0.02-0.08  1825  1524  1444  3947  -28.9 / -56.7 / -67.6       +10.87  0.63M
-           noise 0-0.05     49    1864  1322  4051  -28.0 / -61.6 / -67.5       +5.90   1.21M
-           tone             9     9     70    0     -40.5 / -93.6 / -109.3      +15.64  1.34M
-b16w8c14   noise 0.02-0.08  136   183   295   61    -27.8 / -30.3 / -31.5       +1.17   0.16M
-           noise 0-0.05     175   153   578   63    -27.1 / -30.3 / -31.3       +0.90   0.16M
-           tone             99    64    69    0     -40.4 / -58.2 / -57.0       -1.26   0.17M
-b2w14c20   noise 0.02-0.08  3     16    17    1737  -27.8 / -75.6 / -76.1       +0.55   1.09M
-           noise 0-0.05     2     4     10    1743  -27.8 / -76.8 / -76.9       +0.12   1.15M
-           tone             13    16    13    0     -42.3 / -114.8 / -103.9     -10.88  1.34M
-=========  ===============  ====  ====  ====  ====  ==========================  ======  =======
+The main list was run at eight lanes (default build) in both modes and at
+two (b2w14c20) and sixteen lanes (b16w14c20) in sign mode, with the results
+below. low14 is noise over 0 to 0.03 of the full rate on the 14-bit
+two-lane build.
 
-B is frozen on tones, at two lanes on noise and at four and 16 lanes on
-noise from 0 to 0.05 (D below its threshold), as section 5.3 intends. The default build
-meets the targets in all three cases. The other builds are held to the same
-figures as goals, and their misses are listed in section 10. On the 8-bit
-builds the least-squares bank itself reaches only -30.5 to -31.5 dBc on
-noise, because the quantization noise of the 8-bit output fills the image
-bands, so no bank can lower the spur by 20 dB there.
+==============  =====  =========  =================  ======  ===============  =====  =========  =======  ======
+Case            Lanes  Mode       Spur after / opt   Excess  Error after/opt  B      Frozen     Settled  Result
+==============  =====  =========  =================  ======  ===============  =====  =========  =======  ======
+flat 0-0.373    8      sign       -56.0 / -59.1      +3.14   -49.1 / -60.4    1035   0/0/40     0.85M    missed
+flat 0-0.115    8      sign       -55.5 / -56.0      +0.52   -59.5 / -93.4    783    0/0/40     0.36M    met
+flat 0-0.05     8      sign       -56.2 / -56.4      +0.27   -67.1 / -115.5   704    0/79/40    0.30M    met
+flat 0.02-0.08  8      sign       -56.8 / -57.5      +0.68   -60.0 / -102.2   702    0/79/40    0.79M    met
+flat 0.15-0.35  8      sign       -50.6 / -55.5      +4.86   -48.1 / -60.9    1103   0/0/40     0.88M    missed
+flat 0.40-0.48  8      sign       -50.1 / -50.4      +0.27   -50.6 / -51.3    1540   0/39/40    0.54M    met
+white           8      sign       -                  +5.81   -46.3 / -52.1    914    0/0/40     0.02M    missed
+bw 0-0.28       8      sign       -55.2 / -58.5      +3.21   -51.6 / -70.5    700    0/0/40     0.69M    missed
+bw 0-0.45       8      sign       -57.2 / -61.8      +4.57   -46.7 / -56.6    929    0/0/40     1.01M    missed
+tone low        8      sign       -116.0 / -89.8     -26.16  -90.8 / -        0      0/79/40    0.65M    met
+tone high       8      sign       -87.4 / -93.7      +6.33   -86.8 / -        0      0/79/40    1.27M    missed
+tone, noise     8      sign       -58.3 / -61.4      +3.09   -48.4 / -55.0    730    0/62/40    0.39M    missed
+flat 0-0.373    8      magnitude  -52.5 / -59.1      +6.58   -47.2 / -60.4    857    0/0/40     0.74M    missed
+flat 0-0.115    8      magnitude  -53.9 / -56.0      +2.08   -56.4 / -93.4    692    0/0/40     0.61M    missed
+flat 0-0.05     8      magnitude  -55.8 / -56.4      +0.68   -67.5 / -115.5   704    0/79/40    0.27M    met
+flat 0.02-0.08  8      magnitude  -54.7 / -57.5      +2.79   -56.0 / -102.2   702    0/79/40    0.72M    missed
+flat 0.15-0.35  8      magnitude  -49.0 / -55.5      +6.42   -47.3 / -60.9    968    0/0/40     0.57M    missed
+flat 0.40-0.48  8      magnitude  -49.2 / -50.4      +1.18   -49.4 / -51.3    1681   0/39/40    0.50M    met
+white           8      magnitude  -                  +8.24   -43.9 / -52.1    1473   0/0/40     0.02M    missed
+bw 0-0.28       8      magnitude  -53.8 / -58.5      +4.63   -51.1 / -70.5    697    0/0/40     0.91M    missed
+bw 0-0.45       8      magnitude  -57.3 / -61.8      +4.47   -48.6 / -56.6    820    0/0/40     0.74M    missed
+tone low        8      magnitude  -118.2 / -89.8     -28.43  -90.8 / -        0      0/79/40    0.69M    met
+tone high       8      magnitude  -90.0 / -93.7      +3.66   -88.4 / -        0      0/79/40    1.09M    missed
+tone, noise     8      magnitude  -57.5 / -61.4      +3.85   -49.0 / -55.0    746    0/62/40    0.36M    missed
+flat 0-0.373    2      sign       -71.0 / -71.7      +0.66   -70.2 / -72.2    67     0/0/0      1.01M    met
+flat 0-0.115    2      sign       -73.2 / -73.4      +0.19   -87.3 / -107.6   549    0/0/0      0.33M    met
+flat 0-0.05     2      sign       -76.8 / -76.9      +0.09   -92.3 / -130.2   1743   0/79/0     0.49M    met
+flat 0.02-0.08  2      sign       -75.6 / -76.1      +0.55   -85.0 / -116.7   1737   0/79/0     0.87M    met
+flat 0.15-0.35  2      sign       -104.9 / -106.4    +1.51   -62.8 / -72.6    1719   0/68/0     1.77M    missed
+flat 0.40-0.48  2      sign       -62.1 / -62.2      +0.16   -62.5 / -62.7    3083   0/0/0      0.30M    met
+white           2      sign       -                  +4.08   -59.4 / -63.5    994    0/0/0      0.02M    missed
+bw 0-0.28       2      sign       -64.7 / -69.6      +4.91   -61.0 / -74.9    1992   0/0/0      1.15M    missed
+bw 0-0.45       2      sign       -60.4 / -75.4      +15.06  -51.2 / -61.0    4111   0/0/0      0.87M    missed
+tone low        2      sign       -132.4 / -103.9    -28.52  -109.1 / -       0      0/79/0     0.69M    met
+tone high       2      sign       -135.7 / -106.1    -29.65  -107.1 / -       0      0/79/0     1.27M    met
+tone, noise     2      sign       -69.7 / -75.8      +6.15   -54.8 / -66.5    2393   0/62/0     0.30M    missed
+low14           2      sign       -78.7 / -78.4      -0.36   -100.5 / -143.7  1744   0/79/0     0.58M    met
+flat 0-0.373    16     sign       -52.8 / -61.7      +8.90   -45.7 / -56.6    5745   0/0/40     0.79M    missed
+flat 0-0.115    16     sign       -56.3 / -68.1      +11.73  -53.7 / -89.5    5176   0/0/40     1.01M    missed
+flat 0-0.05     16     sign       -62.8 / -67.5      +4.64   -60.2 / -111.5   4051   0/79/40    1.21M    missed
+flat 0.02-0.08  16     sign       -55.6 / -67.6      +11.95  -52.8 / -98.2    4041   0/79/40    0.61M    missed
+flat 0.15-0.35  16     sign       -49.0 / -58.9      +9.83   -44.2 / -57.1    7967   0/0/40     0.63M    missed
+flat 0.40-0.48  16     sign       -46.5 / -49.2      +2.70   -44.7 / -47.5    8398   0/39/40    0.47M    missed
+white           16     sign       -                  +5.70   -42.7 / -48.4    5849   0/0/40     0.02M    missed
+bw 0-0.28       16     sign       -54.1 / -67.8      +13.70  -48.4 / -67.3    4954   0/0/40     0.99M    missed
+bw 0-0.45       16     sign       -54.2 / -60.7      +6.55   -44.1 / -53.4    5140   0/0/40     0.90M    missed
+tone low        16     sign       -76.9 / -109.3     +32.38  -77.0 / -        0      0/79/40    1.15M    missed
+tone high       16     sign       -54.2 / -109.0     +54.82  -54.2 / -        0      0/79/40    1.01M    missed
+tone, noise     16     sign       -53.7 / -58.8      +5.13   -45.1 / -51.2    4431   0/62/40    0.58M    missed
+==============  =====  =========  =================  ======  ===============  =====  =========  =======  ======
 
-The input level of the default build was swept on noise over 0.02 to 0.08
-from -30 dBFS rms to -12.2 dBFS rms, the highest level at which no sample of
-the record reaches full scale (overrange starts at -12.1 dBFS), and on the
-tone from -30 to -1 dBFS. The points from -14.8 to -12.2 dBFS step the
-leading-one factor c = P/2^L(P) from 1.04 to 1.93. The point at -11 dBFS has
-overrange and is reported without a target. The last two rows are runs of
-2^23 words, which show the steady state.
-
-=================  =====  ====  =========  ==========================  ======  =======
-Input              dBFS   c     Overrange  Spur before/after/optimum   Excess  Settled
-=================  =====  ====  =========  ==========================  ======  =======
-noise              -30.0  1.14  0          -11.2 / -11.2 / -42.5       +31.31  frozen
-noise              -24.0  1.28  0          -17.2 / -49.1 / -49.1       +0.03   0.35M
-noise              -20.0  1.26  0          -21.2 / -53.1 / -53.4       +0.24   0.79M
-noise              -16.0  1.59  0          -25.2 / -56.6 / -57.5       +0.82   0.79M
-noise              -14.8  1.04  0          -26.3 / -57.7 / -58.6       +0.95   1.02M
-noise              -13.9  1.28  0          -27.2 / -58.5 / -59.6       +1.06   1.02M
-noise              -13.1  1.53  0          -28.0 / -59.2 / -60.3       +1.10   1.09M
-noise              -12.5  1.78  0          -28.6 / -59.7 / -61.0       +1.29   1.09M
-noise              -12.2  1.93  0          -29.0 / -59.9 / -61.3       +1.38   1.15M
-noise              -11.0  1.25  10         -30.1 / -60.6 / -62.5       +1.87   1.15M
-tone               -30.0  1.01  0          -11.2 / -11.2 / -48.0       +36.81  frozen
-tone               -20.0  1.26  0          -21.2 / -66.2 / -62.4       -3.77   0.31M
-tone               -10.0  1.58  0          -31.0 / -103.0 / -80.4      -22.64  0.60M
-tone               -1.0   1.57  0          -38.8 / -103.0 / -89.8      -13.21  1.34M
-noise, 2^23 words  -30.0  1.19  0          -11.2 / -11.2 / -42.5       +31.30  frozen
-noise, 2^23 words  -12.2  1.93  0          -28.9 / -60.9 / -61.3       +0.38   1.46M
-=================  =====  ====  =========  ==========================  ======  =======
-
-The coefficient spur of the engine does not depend on the input level,
-because the normalized errors are relative to P and only their signs are
-used, while the optimum at the output is set by the 12-bit quantization and
-falls by 1 dB per dB of level. With the former tracking gear the engine left
--63 dBc of coefficient spur at every level, mostly in G, which lay 1.3 dB
-above the optimum at -14.8 dBFS and 2.2 dB above at -12.5 dBFS. Bias from
-the unconverged B was ruled out by starting B at its least-squares value,
-which still left G 400 LSB off (470 LSB without). Rounding of the normalized errors, coefficient resolution
-and saturation were ruled out because the coefficient spur was the same at
-every level and no sample reaches full scale below -12.1 dBFS. The gears of
-section 9.1 bring the coefficient spur to -66 to -67 dBc at 2^21 words and
--72 dBc at 2^23 words. At the top of the range the excess after 2^21 words
-stays close to the target, because the lane-power comparison behind G has an
-error noise of about 1300 LSB per block of 2^16 words, which averages down to
-no less than about 230 LSB rms (-68 dBc) over 2^21 words.
-
-At -30 dBFS every block is frozen as coherent, on noise and on the tone. The
-raw lane means of the
-coherent test (section 5.4) carry the converter's own offsets, up to 1% of
-full scale apart, which trip the test below about -24 dBFS with MEAN_SHIFT
-at its reset value of 2. With MEAN_SHIFT at 0 the engine adapts at -30 dBFS
-(-0.37 dB after 2^21 words, 16 of 183 blocks frozen in a run of 2^23
-words), but a tone at fs/16 of a tenth of the noise power on sixteen lanes,
-which every lane sees as a DC, is then no longer caught (``s1_coherent`` on
-b16w14c20). The freeze on tones at multiples of fs/(2*LANES) is a
-requirement of the block, so the reset value stays 2. Software that knows
-its converter's offsets to be small against the signal can lower
-MEAN_SHIFT. The figures of the next paragraph were measured with MEAN_SHIFT
-at 0.
-
-At -30 dBFS the coefficients are also coarser: K is 150 to 210 LSB (0.15 to
-0.2 output LSB) from the optimum and G 1300 to 1600 LSB, against 30 and 300
-LSB at -16 dBFS. The statistics are taken from the rounded output, and the
-input is an integer, so the output of a lane is a staircase in K with steps
-of one LSB, smoothed only by the spread of G*x, S*(x_n - x_p) and
-B*(x_n + x_p), which is a fraction of an LSB at a signal of 46 LSB rms. On
-the record of the long run, raising K of lane 0 by 64 LSB (1/16 output LSB)
-moved that lane's output mean by 0.98 LSB, and raising G by 512 LSB moved its
-power by 1.3% instead of 0.2%. The engine balances the lane means on that
-staircase, which leaves K up to half an output LSB from the least-squares
-value. The long run at -30 dBFS ends 2.1 dB above the optimum (section 10).
-Taking the statistics from the exact sum with a few fraction bits kept, in
-place of the rounded output, would remove the staircase.
+The cases on which B is frozen at eight lanes (noise over 0 to 0.05 and
+0.02 to 0.08, the tones) meet the targets as they did on the former design,
+and B now moves on every wideband case, where it was frozen before. Runs of
+2^23 words at eight lanes ended 5.0 dB above the optimum on noise over 0 to
+0.373 (B 1754 LSB from its least-squares value) and 1.70 dB above with
+bandwidth mismatch alone over 0 to 0.28 (B 693 LSB). At sixteen lanes S ends
+far from its optimum on every case. With the step cap of S taken off, the
+low tone at sixteen lanes ended 13.4 dB above the optimum (S 56 LSB rms)
+and the high tone 29.0 dB above (S 247 LSB), against 32.4 and 54.8 dB with
+it, because the smooth skew patterns reach e_s with a small fraction of the
+weight that sets r_S. The misses are listed in section 10. The other
+builds, the input level sweep and the long cases of ``make gate`` were not
+run on the revised forms.
 
 9.3 Targets on the RTL
 ----------------------
 
-Eleven cases were replayed through the RTL from reset (``make targets``),
+The figures of this section were measured on the RTL of the former design,
+which drove B from D and had the former step rule, and have not been
+measured again since sections 5.3 and 6.2 were revised. Eleven cases were
+replayed through the RTL from reset (``make targets``),
 3 x 2^20 words each (2^23 for the bandwidth case), with the C model checking
 every word. The spur after adaptation is measured on the last 2^16 words,
 and settling on consecutive windows of 2^16 words against the median of
@@ -1041,176 +1011,100 @@ the optimum, so it comes within 1 dB of its own steady state only after
 2.25M samples per lane. At -30 dBFS every block is frozen as coherent with
 the reset MEAN_SHIFT (section 9.2). Section 10 lists the misses.
 
-9.4 Second B estimate (C-model option)
---------------------------------------
+9.4 Error forms of G and S
+--------------------------
 
-The second B estimate of section 5.3.1 is evaluated on the C model only. The
-engine does not use it, because its review found a skew term of the
-neighbouring lanes left in the far error, a lane pattern invisible to every
-lag on bands symmetric about fs/4, and held sums that outlive a change of
-input (rows B7 to B9 of the review table). The figures below were taken
-before that review and are kept as the record of the evaluation.
+G and S keep the error forms of the first design (e_g and e_s of section
+5.5), and only B is driven by the gradient of section 5.3.1. The gradient
+forms of G and S, with the same weights and with their own row sums as
+step shifts, were run on the gate first (``make gate``, default build, sign
+mode, reset gears). On the two cases below B is frozen in every block, so
+the difference lies in G and S alone.
 
-The C model, with the second B estimate of section 5.3.1 switched on
-(``gate.py --far``), was run in closed loop on the converter model. The
-mismatch is drawn
-within gain +-1%, offset +-0.5% of full scale, skew +-0.3% of the sample
-period and bandwidth +-3% (seed kestrel), the input is noise at -16 dBFS rms
-or a tone at -1 dBFS, and each run is 2^21 words from reset. The gears are
-the reset gears except the B step bounds, which are Q_MIN 4, Q_MAX 10 and
-Q_INIT 8 in acquisition and 3 in tracking (plus C - 18 in the other builds).
-With the reset bounds B moves by at most 8 LSB per block and cannot cross its
-range. The spur is measured on the corrected output over its last 2^16 words
-against the same datapath run with the least-squares bank. The bandwidth
-cases (bw) draw the same bandwidth mismatch with every other mismatch zero,
-run 3 x 2^20 words, and take the steady state as the median of the last
-quarter.
+===============  ===========================  ===========================
+Case             Gradient G and S             e_g and e_s
+===============  ===========================  ===========================
+noise 0.02-0.08  +2.02 dB, S 996 LSB rms      +0.68 dB, S 624 LSB rms
+tone at -1 dBFS  +16.60 dB, S 169 LSB rms     -26.16 dB, S 16 LSB rms
+===============  ===========================  ===========================
 
-The columns are defined as follows. B err is the rms distance of B from its
-least-squares value over the lanes, in LSB, after removing the lane mean,
-which the engine does not observe. B cost is the rise of the output spur,
-in dB, when K, G and S are fitted around the engine's final B instead of the
-least-squares B. B far/frozen counts the qualified blocks in which the far
-estimate was selected and in which B was frozen. Settled is the number of
-words after which the spur stays within 1 dB of its steady state.
-
-================  =====  ======  ======  ============  ========================  =======  ======
-Case              Lanes  B err   B cost  B far/frozen  Spur after / optimum      Settled  Result
-================  =====  ======  ======  ============  ========================  =======  ======
-flat 0-0.373      2      1973    8.20    0/0           -70.6 / -71.7             1.01M    met
-flat 0-0.115      2      44      0.00    0/0           -73.2 / -73.4             1.01M    met
-flat 0-0.05       2      1743    0.12    0/79          -76.8 / -76.9             0.94M    met
-flat 0.02-0.08    2      1737    0.53    0/79          -75.6 / -76.1             1.09M    met
-flat 0.15-0.35    2      1527    0.00    0/45          -105.8 / -106.4           1.77M    met
-flat 0.40-0.48    2      64      0.00    0/0           -62.2 / -62.2             0.49M    met
-tone 0.0503       2      0       0.00    0/79          -114.8 / -103.9           1.40M    met
-tone 0.4305       2      0       0.00    0/79          -106.3 / -106.1           1.40M    met
-bw 0-0.28         2      1076    2.09    0/0           -64.8 / -69.7             1.09M    missed
-flat 0-0.373      8      618     0.98    52/27         -55.9 / -59.1             0.99M    missed
-flat 0-0.115      8      883     0.08    52/27         -55.4 / -56.0             0.35M    met
-flat 0-0.05       8      219     0.00    22/0          -56.5 / -56.4             0.30M    met
-flat 0.02-0.08    8      827     0.02    12/0          -56.1 / -57.5             0.79M    met
-flat 0.15-0.35    8      722     0.45    37/17         -49.7 / -55.5             0.66M    missed
-flat 0.40-0.48    8      1452    0.07    52/33         -50.0 / -50.4             0.31M    met
-tone 0.0503       8      0       0.00    25/79         -102.0 / -89.8            1.27M    met
-tone 0.4305       8      0       0.00    8/79          -99.9 / -93.7             1.34M    met
-bw 0-0.28         8      817     1.22    62/0          -55.3 / -58.5             0.98M    missed
-bw 0-0.373        8      483     1.20    62/33         -57.0 / -59.7             0.60M    missed
-================  =====  ======  ======  ============  ========================  =======  ======
-
-The result is met when the spur is within 1.5 dB of the optimum and, on
-noise, B is not frozen in more than two thirds of the blocks where the
-input's own B sensitivity D1 = R(0)*(R(0) + R(2)) - 2*R(1)^2 reaches the
-freeze threshold. B is no longer frozen on flat noise from 0 to 0.373 or 0 to
-0.115 of the full rate, and it is frozen on every tone. Every bandwidth case
-settles within 2^21 words. The spur target is missed on the cases marked
-missed (section 10). The engine's B differs from the least-squares B even
-where the spur is met (2 lanes, flat 0 to 0.373): the blind statistics and
-the least-squares fit weight the images inside the signal band differently,
-and the spur counts only those outside it.
-
-The gate also checks the freeze rule analytically. Over every flat band of
-width up to 0.45 of the full rate on which D and D_far of lags 2 and 3 are
-all below the threshold, the largest D1 is 0.0059 at 4 lanes, 0.0091 at 8
-lanes and 0.0069 at 16 lanes, below the threshold of 1/64. B therefore
-freezes in every block only where the least-squares fit cannot place it
-either.
-
+On a low-band input the pair difference of the S gradient is dominated by
+the gain errors of the neighbouring lanes, which e_s removes by
+cross-multiplication, so the sign of the S gradient follows the noise of G.
+On the tone the row sum of S counts its coupling to G and B, many times its
+own sensitivity there, so the step cap leaves S a few percent of its error
+per block. The same runs without the step caps of G
+and S ended +2.40 dB above the optimum on the noise and 16.1 dB below it on
+the tone, so the cap alone does not explain the noise case.
 
 10. Known limitations
 =====================
 
-The limitations below were found by the gate and by review. They are also
-listed in the README.
+The limitations below were found by the gate and by review. The first five
+concern the revised B estimate and step rule of sections 5.3 and 6.2.
 
-* The engine drives B from D alone, so B is frozen whenever D is small. For
-  flat noise from 0 to 0.373 of the full rate at eight lanes
-  D/((LANES-1)P^2) is 0.0049, B stays at its reset value and the residual
-  spur is about 3 dB above the 3-tap optimum. The far statistic of section
-  4.1 is accumulated and readable, but the second B estimate built on it
-  (section 9.4) is a C-model option only, because its review found the
-  faults B7 to B9 of the review table and it did not meet the target on
-  these inputs either.
+* At the least-squares 3-tap bank the lanes' own correlations at lags 2 and
+  3 are not equal on wideband inputs with bandwidth mismatch, while those at
+  lags 0 and 1 are. From the lane responses of the gate's draw, their rms
+  spread over the lanes is 9.0e-4 and 1.9e-4 of the power on noise over 0
+  to 0.373 at eight lanes, 1.8e-4 and 3.2e-4 with bandwidth mismatch alone
+  over 0 to 0.28, and 6.9e-5 and 4.1e-4 at two lanes over 0 to 0.45,
+  against 4e-6 or less at lags 0 and 1 and 1e-6 on noise over 0.02 to
+  0.08. The B gradient drives the far errors to zero and so holds B away
+  from its least-squares value: on noise over 0 to 0.373 at eight lanes B
+  ends 1035 LSB from it after 2^21 words and 1754 LSB after 2^23 words, and
+  the spur 3.1 and 5.0 dB above the optimum. The statistics of section 4
+  therefore cannot meet the 1.5 dB figure on these inputs with this error.
+* In sign mode at eight lanes the wideband cases miss 1.5 dB (section 9.2):
+  noise over 0 to 0.373 (+3.14 dB), 0.15 to 0.35 (+4.86 dB), white noise
+  (interleaving error +5.81 dB), bandwidth mismatch alone over 0 to 0.28
+  (+3.21 dB) and 0 to 0.45 (+4.57 dB), the tone followed by noise (+3.09 dB)
+  and the high tone (+6.33 dB, S 26 LSB from its optimum). On the bands that
+  hold multiples of fs/8 K ends 270 to 450 LSB from its optimum as well,
+  because each lane's block mean carries the input there. At two lanes
+  bandwidth mismatch alone over 0 to 0.45 ends 15.1 dB above the optimum
+  with B 4111 LSB from its least-squares value.
+* At sixteen lanes (b16w14c20) every case of the main list misses, by 2.7
+  to 13.7 dB on noise and by 32.4 and 54.8 dB on the low and high tones,
+  with S 2200 to 9700 LSB rms from its optimum on noise and 478 and 4812 LSB
+  on the tones. The sign-mode step cap of S follows e_s, which sees the
+  smooth skew patterns with a weight of 0.15 against 4 for the alternating
+  one, so those patterns move a few percent of their error per block
+  (section 9.2). The former design ended 10.87 dB above the optimum on noise
+  over 0.02 to 0.08 and 15.64 dB above on the low tone there.
+* Magnitude mode at eight lanes meets the tone, noise over 0 to 0.05 and
+  0.40 to 0.48, and misses the other cases by 2.1 to 8.2 dB. The reset
+  shift bounds (G, S and B from 0 in acquisition, 8, 7 and 8 in tracking)
+  were set from the loop-gain bound of section 9.1 and not tuned, and the
+  misadjustment figures of section 9.1 were not measured again.
+* The guard metric now holds e_b, which is larger than the former B error.
+  With the reset GOOD_BOUND (LANES << (C - 1), 1.05M at eight lanes) most
+  blocks on wideband noise are not good: the median metric at eight lanes
+  is 0.9M to 4.0M in acquisition and 0.6M to 2.6M in tracking there, so the
+  last-good bank is seldom written and the revert seldom armed. The guard
+  bounds were not changed.
+* The builds b2w8c14, b16w8c14 and b4w14c20, the input level sweep, the
+  long runs and the RTL figures of section 9.3 were not run again on the
+  revised forms. The limitations found there on the former design follow.
 * On the tone at -10 dBFS the spur falls 27 dB below the optimum and keeps
   falling, so on the RTL it comes within 1 dB of its own steady state only
   after 2.25M samples per lane (``make targets``, case f), past 2^21.
 * At -30 dBFS rms the default build freezes every block as coherent with the
   reset MEAN_SHIFT of 2, because the converter's own offsets spread the raw
-  lane means (section 9.2, ``make gate`` level-30: spur 31.3 dB above the
-  optimum). With MEAN_SHIFT at 0 it adapts there, but the rounded output is
-  then a staircase in K and G, a run of 2^23 words ends 2.1 dB above the
-  optimum, and the RTL run settled only after 2.75M samples per lane.
-* The long ``r2_gain`` run (seed elder2, -1% on one lane) passed before the
-  per-build gears and the common-mode hold were combined and fails now. B of
-  one lane drifts by 0.087% along the direction that the low-band input
-  hardly observes, and its G sits 0.17% from the other lanes against the
-  0.1% check, while the interleaving error falls to -82 dBc. The cause has
-  not been found.
-* With the reset B step bounds (at most 8 LSB per block) B does not reach
-  its least-squares value on bandwidth mismatch alone: the top-level
-  ``bandwidth`` tests fail, and G takes up part of the bandwidth error. On
-  the RTL the bandwidth-dominated case of ``make targets`` (case k, noise
-  from 0 to 0.45 of the full rate) ends 2.82 dB above the optimum and comes
-  within 1 dB of its steady spur only after 2.56M samples per lane.
-* The 16-lane 14-bit build misses the 1.5 dB goal: +10.87 dB on noise over
-  0.02 to 0.08, +5.90 dB on noise over 0 to 0.05 and +15.64 dB on the tone
-  (``make gate``, band-16, low-16 and tone-16; +10.75 and +6.64 dB on the
-  RTL, ``make targets``, cases g and h). Its coefficients reach about the
-  same relative accuracy as the default build's, but the 14-bit optimum lies
-  10 dB lower. On 0.02 to 0.08 the band holds fs/16, so each lane's block
-  mean carries the input near fs/16 (several output LSB per block of 2^14
-  words), and the sign updates spread that noise into K of every lane
-  (1825 LSB rms left). On 0 to 0.05 B is frozen and 4051 LSB from its
-  optimum. On the tone the smoothest skew pattern stays 70 LSB off, because
-  it reaches e_s with a weight of 0.15 only (section 9.1). The tone also
-  settles after 2.44M samples on the RTL.
-* b4w14c20 misses the 1.5 dB goal on the tone by 3.34 dB (``make gate``,
-  tone-b4w14c20), which it met before the last changes of the common-mode
-  hold and of MEAN_SHIFT. The cause has not been looked into.
-* On the 8-bit builds the spur on noise over 0.02 to 0.08 falls by 2.4 to
-  5.4 dB only, against the 20 dB goal (``make gate``, band-b2w8c14 and
-  band-b16w8c14, and ``make targets``, case i), because the 8-bit
-  quantization noise in the image bands sets the optimum at -30.5 to
-  -31.5 dBc. The residual is within 1.4 dB of the optimum. The b2w8c14 tone
-  settles after 2.31M samples on the RTL (``make targets``, case j), because
-  single windows alternate between -52.5 and -54.3 dBc with the 8-bit
-  quantization spurs of the tone close to the optimum.
-* Magnitude mode misses the targets with the reset gears, and the figures of
-  sections 9.2 and 9.3 are measured in sign mode. The shift bound of S keeps
-  the loop gain below one for the worst input (noise near a quarter of the
-  full rate), so on tones and low-band noise S acquires with a gain of a few
-  thousandths to a few hundredths per block. With
-  ``make gate GATE_OPTIONS=--magnitude`` the tone at eight lanes ends at -63.4
-  dBc, 26.4 dB above the optimum with S 566 LSB rms off, the tone at two
-  lanes 14.9 dB above and noise over 0.02 to 0.08 at eight lanes 1.8 dB
-  above. In the design review's gate run a SHIFT_MIN of 4 for S brought the
-  tone to -118.5 dBc. With that bound S of an outlying lane overshoots,
-  however, and in the top-level ``outlier`` test in magnitude mode (default
-  build, seed thistle) the other lanes' mean of S moved 364.6 LSB against
-  the bound of 132.1 LSB. The bound of B is an estimate.
-* With one lane started delta away from the others, the other lanes' mean
-  must move by at most delta/LANES + 1 LSB at every block. The top-level
-  ``outlier`` tests, run with 2^11-word blocks, break this rule on four
-  builds and modes, with the all-lane means held within 1/2 LSB:
-
-  * Default build, sign mode (seed teasel). The other lanes' mean of K moved
-    772.6 LSB against 513 in block 9. From QINIT 8 the K step doubles every
-    UP_RUN = 2 blocks while the error keeps its sign, and the steps of the
-    first eight blocks add up to 7680 LSB against the 3584 LSB that the
-    outlying lane has to move, so it passes the others.
-  * Default build, magnitude mode (seed thistle). The mean of K moved 537.4
-    LSB against 513 in block 11, and the outlying lane ends 54 LSB
-    past the others. The magnitude-mode K step is at most half the error,
-    and the cause of the excess has not been found.
-  * b16w14c20, sign mode (seed tarragon). The mean of S moved 320 LSB
-    against 263.1 in block 55, and K of the outlying lane closed only 7.5%
-    of its distance in 60 blocks.
-  * b2w14c20, sign mode (seed tansy). The other lane's S moved 2560 LSB
-    against 2098 in block 9, and the difference of S went from -4194 to
-    +9118 LSB and stayed there. At two lanes e_s of one lane is exactly the
-    negative of the other, so the hold never acts on S.
-
-  The same two tests run with the outlying lane's B offset removed gave the
-  same S figures (316.8 LSB and a difference of +9118 LSB), so B is not
-  their cause. The causes of the S figures and of the slow K at sixteen
-  lanes have not been found.
+  lane means (section 9.2 of the former design, ``make gate`` level-30: spur
+  31.3 dB above the optimum). With MEAN_SHIFT at 0 it adapts there, but the
+  rounded output is then a staircase in K and G, and a run of 2^23 words
+  ended 2.1 dB above the optimum.
+* The long ``r2_gain`` run (seed elder2, -1% on one lane) failed on the
+  former design: B of one lane drifted by 0.087% along the direction that
+  the low-band input hardly observes, and its G sat 0.17% from the other
+  lanes against the 0.1% check.
+* On the 8-bit builds the spur on noise over 0.02 to 0.08 fell by 2.4 to
+  5.4 dB only, against the 20 dB goal, because the 8-bit quantization noise
+  in the image bands sets the optimum at -30.5 to -31.5 dBc.
+* The top-level ``outlier`` tests broke the rule that the other lanes' mean
+  moves by at most delta/LANES + 1 LSB at every block on four builds and
+  modes with the former step rule. The step caps of section 6.2 address the
+  sign-mode passes (the K step that doubled during a long run and the S of
+  two lanes that passed each other), and the tests have not been run on the
+  revised model.
