@@ -802,32 +802,30 @@ larger of the two. The tracking shift is the smallest that keeps V near the
 sign-mode figure with tau within a few hundred blocks.
 
 The predicted and measured figures below were taken on the C model
-(``make misadjust``) before the revision of sections 5.3 and 6.2, with the
-former B error and magnitude-mode steps, and have not been measured again.
-The input was noise over 0.02 to 0.08 of the full rate, 127
+(``make misadjust``) with noise over 0.02 to 0.08 of the full rate, 127
 tracking blocks of 2^16 words, started from the least-squares bank with every
 step held at the floor of the tracking gear. V predicted is the variance
-reached at the middle of the measurement window.
+reached at the middle of the measurement window. In magnitude mode the
+prediction takes the gain alpha * 2^-(q + r) with the median step shift r of
+the blocks. B is frozen in every block of this input and is left out.
 
 =====  ============  =========  =====  ===========  ===========  ===========
 Field  sigma_c, LSB  Mode       Step   tau, blocks  V predicted  V measured
 =====  ============  =========  =====  ===========  ===========  ===========
-K      2.9           sign       q 0    4            1.9          4.1
-K                    magnitude  r 2    4            1.9          2.8
-G      1298          sign       q 2    407          1217         1486
-G                    magnitude  r 13   514          507          715
-S      521           sign       q 3    82           2358         5232
-S                    magnitude  r 9    85           1425         2542
-B      35397         sign       q 0    44362        95           153
-B                    magnitude  r 16   44362        95           153
+K      2.9           sign       q 0    4            1.9          3.8
+K                    magnitude  q 2    4            1.9          2.7
+G      1299          sign       q 2    407          1217         1126
+G                    magnitude  q 8    371          914          1005
+S      521           sign       q 3    82           2358         5187
+S                    magnitude  q 7    652          83           97
 =====  ============  =========  =====  ===========  ===========  ===========
 
-The predicted excess spur is -81.2 dBc in sign mode and -83.8 dBc in
-magnitude mode, and the measured one -83.6 dBc and -86.1 dBc. All are more
+The predicted excess spur is -81.7 dBc in sign mode and -85.3 dBc in
+magnitude mode, and the measured one -83.9 dBc and -86.5 dBc. All are more
 than 20 dB below the spur left by the least-squares bank at the output
 (-57.5 dBc, set by the 12-bit quantization), so the misadjustment costs less
-than 0.1 dB there. The common-mode hold of section 6.5 was in place for
-both runs and changes none of the sign-mode figures.
+than 0.1 dB there. The magnitude-mode S of the tracking gear (tau of 652
+blocks) is slower than the sign-mode one.
 
 The same analysis sets the reset gears of every build. The block length does
 not change the trade-off between V and tau. The error noise per block falls
@@ -1075,8 +1073,8 @@ concern the revised B estimate and step rule of sections 5.3 and 6.2.
 * Magnitude mode at eight lanes meets the tone, noise over 0 to 0.05 and
   0.40 to 0.48, and misses the other cases by 2.1 to 8.2 dB. The reset
   shift bounds (G, S and B from 0 in acquisition, 8, 7 and 8 in tracking)
-  were set from the loop-gain bound of section 9.1 and not tuned, and the
-  misadjustment figures of section 9.1 were not measured again.
+  were set from the loop-gain bound of section 9.1 and have not been tuned
+  on the gate.
 * The guard metric now holds e_b, which is larger than the former B error.
   With the reset GOOD_BOUND (LANES << (C - 1), 1.05M at eight lanes) most
   blocks on wideband noise are not good: the median metric at eight lanes
