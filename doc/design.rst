@@ -1038,7 +1038,7 @@ the tone, so the cap alone does not explain the noise case.
 10. Known limitations
 =====================
 
-The limitations below were found by the gate and by review. The first five
+The limitations below were found by the gate and by review. The first six
 concern the revised B estimate and step rule of sections 5.3 and 6.2.
 
 * At the least-squares 3-tap bank the lanes' own correlations at lags 2 and
@@ -1053,6 +1053,14 @@ concern the revised B estimate and step rule of sections 5.3 and 6.2.
   ends 1035 LSB from it after 2^21 words and 1754 LSB after 2^23 words, and
   the spur 3.1 and 5.0 dB above the optimum. The statistics of section 4
   therefore cannot meet the 1.5 dB figure on these inputs with this error.
+* With one lane's B started 512 LSB from the others on a converter without
+  mismatch (noise over 0 to 0.28 of the full rate, ``make gate`` cases
+  plan-c-wideband), the lane ends 209 LSB above the others from +512 and
+  553 LSB below them from -512 after 2^21 words, and the spur 4.1 and 4.6
+  dB above the optimum. The B errors of that lane point toward the others
+  in no more blocks than chance would give, so the far errors are too noisy
+  there to pull a lone lane back within the run. On noise over 0 to 0.08
+  (plan-c-lowband) B is frozen in every block, as section 5.3.3 intends.
 * In sign mode at eight lanes the wideband cases miss 1.5 dB (section 9.2):
   noise over 0 to 0.373 (+3.14 dB), 0.15 to 0.35 (+4.86 dB), white noise
   (interleaving error +5.81 dB), bandwidth mismatch alone over 0 to 0.28

@@ -148,11 +148,13 @@ def gate_cases():
 
     cases.append({"name": "plan-a-coherent", "build": "default", "mismatch_scale": 0.0,
                   "signal": "noise:0:0.5@-16,tone:0.0625@-26", "expect": "frozen"})
-    for tag, band in (("lowband", "noise:0:0.08@-16"), ("wideband", "noise:0:0.28@-16")):
+    # B is frozen on the low band, where G imitates it, and moves on the wide one
+    for tag, band, expect in (("lowband", "noise:0:0.08@-16", "b_held"),
+                              ("wideband", "noise:0:0.28@-16", "b_moves")):
         for preset in (512, -512):
             cases.append({"name": f"plan-c-{tag}-b{preset:+d}", "build": "default",
                           "mismatch_scale": 0.0, "signal": band, "preset_b": (3, preset),
-                          "expect": "b_moves"})
+                          "expect": expect})
     for tag, signal in (("band", "noise:0.02:0.08@-16"), ("low", "noise:0:0.05@-16"),
                         ("tone", TONE_LOW + "@-1")):
         cases.append({"name": f"long-{tag}-8", "build": "default", "signal": signal,
@@ -451,8 +453,14 @@ def verdicts(result):
             failed.append("adaptation not frozen")
         return failed
     if expect == "b_moves":
-        if result["b_toward"][1] < 3.0:
+        if not result["b_toward"][1] >= 3.0:
             failed.append("B not driven toward the others (z %.1f)" % result["b_toward"][1])
+        return failed
+    if expect == "b_held":
+        if any(result["b_track"]) and result["b_track"][1:] != [result["b_track"][1]] * (len(result["b_track"]) - 1):
+            failed.append("B moved while frozen")
+        if result["b_frozen"] != result["qualified"]:
+            failed.append("B frozen in %d of %d blocks" % (result["b_frozen"], result["qualified"]))
         return failed
     if expect == "report":
         return failed
