@@ -1,24 +1,26 @@
 // ============================================================================
-// chg_error_mult.sv : two-stage signed error multiplier
+// chg_error_mult.sv : pipelined signed multiplier of the error former
 // ============================================================================
 
 module chg_error_mult #(
-  parameter chg_pkg::chg_cfg_t CFG = chg_pkg::CFG_DEFAULT
+  parameter int A_W     = 25,
+  parameter int B_W     = 25,
+  parameter int LATENCY = 2
 ) (
-  input  logic                                    clk,
-  input  logic                                    rst_n,
-  input  logic                                    in_valid,
-  input  logic signed [  chg_pkg::err_w(CFG)-1:0] a,
-  input  logic signed [  chg_pkg::err_w(CFG)-1:0] b,
-  output logic                                    out_valid,
-  output logic signed [2*chg_pkg::err_w(CFG)-1:0] product
+  input  logic                     clk,
+  input  logic                     rst_n,
+  input  logic                     in_valid,
+  input  logic signed [   A_W-1:0] a,
+  input  logic signed [   B_W-1:0] b,
+  output logic                     out_valid,
+  output logic signed [A_W+B_W-1:0] product
 );
 
-  localparam int EW = chg_pkg::err_w(CFG);
-  localparam int PRODUCT_W = 2 * EW;
-  localparam int LOW_W = EW >> 1;
-  localparam int HIGH_W = EW - LOW_W;
-  localparam int LATENCY = 2;
+  localparam int PRODUCT_W = A_W + B_W;
+  localparam int A_LOW_W = A_W >> 1;
+  localparam int A_HIGH_W = A_W - A_LOW_W;
+  localparam int B_LOW_W = B_W >> 1;
+  localparam int B_HIGH_W = B_W - B_LOW_W;
 
   // ==========================================================================
   // Valid pipeline
@@ -37,25 +39,24 @@ module chg_error_mult #(
   assign out_valid = valid_q[LATENCY-1];
 
   // ==========================================================================
-  // Datapath
+  // Partial products
   // ==========================================================================
 
-  // Partial products on the halves of both a and b keep the first stage to
-  // four small multipliers. The low halves are unsigned, the high halves
-  // signed.
-  logic        [     LOW_W-1:0] a_low;
-  logic signed [    HIGH_W-1:0] a_high;
-  logic        [     LOW_W-1:0] b_low;
-  logic signed [    HIGH_W-1:0] b_high;
-  logic        [   2*LOW_W-1:0] low_low_q;
-  logic signed [HIGH_W+LOW_W:0] high_low_q;
-  logic signed [HIGH_W+LOW_W:0] low_high_q;
-  logic signed [  2*HIGH_W-1:0] high_high_q;
+  // Both factors are split in halves, the low halves unsigned and the high
+  // halves signed, so the first stage holds four small multipliers.
+  logic        [            A_LOW_W-1:0] a_low;
+  logic signed [           A_HIGH_W-1:0] a_high;
+  logic        [            B_LOW_W-1:0] b_low;
+  logic signed [           B_HIGH_W-1:0] b_high;
+  logic        [    A_LOW_W+B_LOW_W-1:0] low_low_q;
+  logic signed [   A_HIGH_W+B_LOW_W:0]   high_low_q;
+  logic signed [   A_LOW_W+B_HIGH_W:0]   low_high_q;
+  logic signed [A_HIGH_W+B_HIGH_W-1:0]   high_high_q;
 
-  assign a_low  = a[LOW_W-1:0];
-  assign a_high = a[EW-1:LOW_W];
-  assign b_low  = b[LOW_W-1:0];
-  assign b_high = b[EW-1:LOW_W];
+  assign a_low  = a[A_LOW_W-1:0];
+  assign a_high = a[A_W-1:A_LOW_W];
+  assign b_low  = b[B_LOW_W-1:0];
+  assign b_high = b[B_W-1:B_LOW_W];
 
   always_ff @(posedge clk) begin
     low_low_q   <= a_low * b_low;
@@ -64,14 +65,35 @@ module chg_error_mult #(
     high_high_q <= a_high * b_high;
   end
 
-  // sum, the outer products side by side and the cross products LOW_W up
+  // the outer products side by side, the cross products at their weights
   logic signed [PRODUCT_W-1:0] outer;
+  logic signed [PRODUCT_W-1:0] high_low_term;
+  logic signed [PRODUCT_W-1:0] low_high_term;
+
+  assign outer         = {high_high_q, low_low_q};
+  assign high_low_term = PRODUCT_W'(high_low_q) <<< A_LOW_W;
+  assign low_high_term = PRODUCT_W'(low_high_q) <<< B_LOW_W;
+
+  // ==========================================================================
+  // Sum
+  // ==========================================================================
+
   logic signed [PRODUCT_W-1:0] product_q;
 
-  assign outer = {high_high_q, low_low_q};
+  if (LATENCY == 2) begin : g_one_add
+    always_ff @(posedge clk) begin
+      product_q <= outer + high_low_term + low_high_term;
+    end
+  end else begin : g_two_adds
+    // Wide products take the cross terms in a stage of their own.
+    logic signed [PRODUCT_W-1:0] outer_q;
+    logic signed [PRODUCT_W-1:0] cross_q;
 
-  always_ff @(posedge clk) begin
-    product_q <= outer + (PRODUCT_W'(high_low_q) <<< LOW_W) + (PRODUCT_W'(low_high_q) <<< LOW_W);
+    always_ff @(posedge clk) begin
+      outer_q   <= outer;
+      cross_q   <= high_low_term + low_high_term;
+      product_q <= outer_q + cross_q;
+    end
   end
 
   assign product = product_q;
@@ -86,6 +108,10 @@ module chg_error_mult #(
   logic check_off;
 
   assign check_off = !rst_n;
+
+  if (LATENCY != 2 && LATENCY != 3) begin : g_latency_check
+    $error("chg_error_mult: LATENCY must be 2 or 3");
+  end
 
   a_latency :
   assert property (@(posedge clk) disable iff (check_off) in_valid |-> ##LATENCY out_valid)
