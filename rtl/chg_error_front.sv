@@ -18,9 +18,11 @@ module chg_error_front #(
   input  logic        [                   CFG.lanes-1:0][ chg_pkg::pair_w(CFG)-1:0] pair,
   input  logic        [                   CFG.lanes-1:0][ chg_pkg::pair_w(CFG)-1:0] lag,
   input  logic        [                   CFG.lanes-1:0][ chg_pkg::mean_w(CFG)-1:0] alt,
-  input  logic        [       chg_pkg::cross_w(CFG)-1:0]                            cross_minus,
-  input  logic        [       chg_pkg::cross_w(CFG)-1:0]                            cross_plus,
+  input  logic        [                   CFG.lanes-1:0][ chg_pkg::pair_w(CFG)-1:0] far_sum,
+  input  logic        [       chg_pkg::cross_w(CFG)-1:0]                            near_sum,
+  input  logic        [       chg_pkg::cross_w(CFG)-1:0]                            wide_sum,
   input  logic        [            chg_pkg::SHIFT_W-1:0]                            block_log2,
+  input  logic                                                                      lag_three,
   input  bank_t                                                                     active,
   // lane issue and stage tags
   input  logic                                                                      start,
@@ -41,17 +43,20 @@ module chg_error_front #(
   output sum_t                                                                      sum_pw,
   output sum_t                                                                      sum_lg,
   output sum_t                                                                      sum_pr,
-  output cross_t                                                                    x_sum,
+  output sum_t                                                                      sum_fr,
+  output cross_t                                                                    near_total,
+  output cross_t                                                                    wide_total,
   output logic                                                                      alt_found,
   output logic        [$clog2(chg_pkg::mean_w(CFG))-1:0]                            alt_top,
   output raw_t                                                                      raw_max,
   output raw_t                                                                      raw_min,
   // pass 2 lane values
   output value_t                                                                    f5_pw,
-  output value_t                                                                    f5_lg,
   output value_t                                                                    f5_pr,
+  output value_t                                                                    f5_fr,
   output logic signed [        chg_pkg::mean_w(CFG)-1:0]                            f5_mean,
   output value_t                                                                    pr_prev,
+  output value_t                                                                    fr_behind,
   output value_t                                                                    pw_ahead,
   output value_t                                                                    pw_back2
 );
@@ -76,31 +81,46 @@ module chg_error_front #(
   localparam int SUM_W = $bits(sum_t);
   localparam int X_W = $bits(cross_t);
 
+  // mean products c(m, j), by lane distance j
+  localparam int PRODUCTS = 5;
+  localparam int C_OWN = 0;
+  localparam int C_NEXT = 1;
+  localparam int C_NEAR = 2;
+  localparam int C_FAR = 3;
+  localparam int C_WIDE = 4;
+
   // ==========================================================================
   // Lane pipeline
   // ==========================================================================
 
   logic [LOG2_W-1:0] mu_shift;
   logic [LOG2_W-1:0] c2_shift;
-  logic [    LB-1:0] next_lane;
+  logic [    LB-1:0] far_step;
 
-  assign mu_shift  = block_log2 - LOG2_W'(MF);
-  assign c2_shift  = block_log2 - LOG2_W'(2 * MF);
-  assign next_lane = issue_lane + 1'b1;
+  assign mu_shift = block_log2 - LOG2_W'(MF);
+  assign c2_shift = block_log2 - LOG2_W'(2 * MF);
+  assign far_step = (LANES > 2 && lag_three) ? LB'(3) : LB'(2);
 
-  // F0 means of the lane issued in the next cycle. The snapshot holds from
-  // the snap_valid cycle on, so the means are shifted a clock ahead of the
-  // issue and the products take F1 and F2 (one clock was too short at 16
-  // lanes and 14 bits).
-  logic        [  LB-1:0] ahead_next_lane;
+  // F0 means of the lane issued in the next cycle and of its partners. The
+  // snapshot holds from the snap_valid cycle on, so the means are shifted a
+  // clock ahead of the issue and the products take F1 and F2.
+  logic        [  LB-1:0] partner_lane[PRODUCTS];
   logic signed [MU_W-1:0] f0_mu;
-  logic signed [MU_W-1:0] f0_mu_next;
+  logic signed [MU_W-1:0] f0_partner  [PRODUCTS];
 
-  assign ahead_next_lane = ahead_lane + 1'b1;
+  always_comb begin
+    partner_lane[C_OWN]  = ahead_lane;
+    partner_lane[C_NEXT] = ahead_lane + LB'(1);
+    partner_lane[C_NEAR] = ahead_lane + far_step - LB'(1);
+    partner_lane[C_FAR]  = ahead_lane + far_step;
+    partner_lane[C_WIDE] = ahead_lane + far_step + LB'(1);
+  end
 
   always_ff @(posedge clk) begin
-    f0_mu      <= MU_W'($signed(mean[ahead_lane]) >>> mu_shift);
-    f0_mu_next <= MU_W'($signed(mean[ahead_next_lane]) >>> mu_shift);
+    f0_mu <= MU_W'($signed(mean[ahead_lane]) >>> mu_shift);
+    for (int index = 0; index < PRODUCTS; index++) begin
+      f0_partner[index] <= MU_W'($signed(mean[partner_lane[index]]) >>> mu_shift);
+    end
   end
 
   // F1 lane read and partial products, the second factor split in a low
@@ -112,25 +132,25 @@ module chg_error_front #(
   logic signed [     MEAN_W-1:0] f1_mean;
   logic        [    POWER_W-1:0] f1_power;
   logic signed [     PAIR_W-1:0] f1_lag;
-  logic signed [ LOW_PART_W-1:0] f1_square_low;
-  logic signed [HIGH_PART_W-1:0] f1_square_high;
-  logic signed [ LOW_PART_W-1:0] f1_cross_low;
-  logic signed [HIGH_PART_W-1:0] f1_cross_high;
   logic signed [     PAIR_W-1:0] f1_pair;
+  logic signed [     PAIR_W-1:0] f1_far;
   logic signed [     MEAN_W-1:0] f1_alt;
   logic signed [     COEF_W-1:0] f1_k;
+  logic signed [ LOW_PART_W-1:0] f1_low      [PRODUCTS];
+  logic signed [HIGH_PART_W-1:0] f1_high     [PRODUCTS];
 
   always_ff @(posedge clk) begin
-    f1_mean        <= mean[issue_lane];
-    f1_square_low  <= f0_mu * $signed({1'b0, f0_mu[SPLIT-1:0]});
-    f1_square_high <= f0_mu * $signed(f0_mu[MU_W-1:SPLIT]);
-    f1_cross_low   <= f0_mu * $signed({1'b0, f0_mu_next[SPLIT-1:0]});
-    f1_cross_high  <= f0_mu * $signed(f0_mu_next[MU_W-1:SPLIT]);
-    f1_power       <= power[issue_lane];
-    f1_lag         <= lag[issue_lane];
-    f1_pair        <= pair[issue_lane];
-    f1_alt         <= alt[issue_lane];
-    f1_k           <= active[issue_lane].k;
+    f1_mean  <= mean[issue_lane];
+    f1_power <= power[issue_lane];
+    f1_lag   <= lag[issue_lane];
+    f1_pair  <= pair[issue_lane];
+    f1_far   <= far_sum[issue_lane];
+    f1_alt   <= alt[issue_lane];
+    f1_k     <= active[issue_lane].k;
+    for (int index = 0; index < PRODUCTS; index++) begin
+      f1_low[index]  <= f0_mu * $signed({1'b0, f0_partner[index][SPLIT-1:0]});
+      f1_high[index] <= f0_mu * $signed(f0_partner[index][MU_W-1:SPLIT]);
+    end
   end
 
   // F2 products, alt magnitude and raw mean halves
@@ -146,18 +166,19 @@ module chg_error_front #(
   assign raw_k    = RAW_W'(k_term);
 
   logic        [    MEAN_W-1:0] f2_alt_magnitude;
-  logic signed [  SQUARE_W-1:0] f2_square;
-  logic signed [  SQUARE_W-1:0] f2_cross;
+  logic signed [  SQUARE_W-1:0] f2_product[PRODUCTS];
   logic        [   RAW_LOW_W:0] f2_raw_low;
   logic        [RAW_HIGH_W-1:0] f2_raw_high;
   logic signed [    MEAN_W-1:0] f2_mean;
   logic        [   POWER_W-1:0] f2_power;
   logic signed [    PAIR_W-1:0] f2_lag;
   logic signed [    PAIR_W-1:0] f2_pair;
+  logic signed [    PAIR_W-1:0] f2_far;
 
   always_ff @(posedge clk) begin
-    f2_square        <= (SQUARE_W'(f1_square_high) <<< SPLIT) + SQUARE_W'(f1_square_low);
-    f2_cross         <= (SQUARE_W'(f1_cross_high) <<< SPLIT) + SQUARE_W'(f1_cross_low);
+    for (int index = 0; index < PRODUCTS; index++) begin
+      f2_product[index] <= (SQUARE_W'(f1_high[index]) <<< SPLIT) + SQUARE_W'(f1_low[index]);
+    end
     f2_alt_magnitude <= f1_alt[MEAN_W-1] ? MEAN_W'(-f1_alt) : MEAN_W'(f1_alt);
     f2_raw_low       <= {1'b0, raw_mean[RAW_LOW_W-1:0]} + {1'b0, raw_k[RAW_LOW_W-1:0]};
     f2_raw_high      <= raw_mean[RAW_W-1:RAW_LOW_W] + raw_k[RAW_W-1:RAW_LOW_W];
@@ -165,33 +186,40 @@ module chg_error_front #(
     f2_power         <= f1_power;
     f2_lag           <= f1_lag;
     f2_pair          <= f1_pair;
+    f2_far           <= f1_far;
   end
 
-  // F3 c2, cp, difference halves and raw mean
-  localparam int REMOVED = 3;
+  // F3 mean products at full scale, difference halves and raw mean
+  localparam int REMOVED = 4;
   localparam int PW = 0;
   localparam int LG = 1;
   localparam int PR = 2;
+  localparam int FR = 3;
   localparam int LOW_W = FRONT_W / 2;
   localparam int HIGH_W = FRONT_W - LOW_W;
 
-  logic signed [C2_W-1:0] c2;
-  logic signed [C2_W-1:0] cp;
-  value_t                 minuend   [REMOVED];
-  value_t                 subtrahend[REMOVED];
+  logic signed [C2_W-1:0] scaled    [PRODUCTS];
+  value_t                 minuend   [ REMOVED];
+  value_t                 subtrahend[ REMOVED];
 
-  assign c2             = C2_W'(f2_square) <<< c2_shift;
-  assign cp             = C2_W'(f2_cross) <<< c2_shift;
-  assign minuend[PW]    = $signed(FRONT_W'(f2_power));
-  assign subtrahend[PW] = FRONT_W'(c2);
-  assign minuend[LG]    = FRONT_W'(f2_lag);
-  assign subtrahend[LG] = FRONT_W'(c2);
-  assign minuend[PR]    = FRONT_W'(f2_pair);
-  assign subtrahend[PR] = FRONT_W'(cp);
+  always_comb begin
+    for (int index = 0; index < PRODUCTS; index++) begin
+      scaled[index] = C2_W'(f2_product[index]) <<< c2_shift;
+    end
+    minuend[PW]    = $signed(FRONT_W'(f2_power));
+    subtrahend[PW] = FRONT_W'(scaled[C_OWN]);
+    minuend[LG]    = FRONT_W'(f2_lag);
+    subtrahend[LG] = FRONT_W'(scaled[C_OWN]);
+    minuend[PR]    = FRONT_W'(f2_pair);
+    subtrahend[PR] = FRONT_W'(scaled[C_NEXT]);
+    minuend[FR]    = FRONT_W'(f2_far);
+    subtrahend[FR] = FRONT_W'(scaled[C_FAR]);
+  end
 
   logic        [   LOW_W:0] f3_low  [REMOVED];
   logic        [HIGH_W-1:0] f3_high [REMOVED];
-  value_t                   f3_cp;
+  logic signed [  C2_W-1:0] f3_near;
+  logic signed [  C2_W-1:0] f3_wide;
   raw_t                     f3_raw;
   logic signed [MEAN_W-1:0] f3_mean;
 
@@ -202,7 +230,8 @@ module chg_error_front #(
       f3_low[index]  <= {1'b0, minuend[index][LOW_W-1:0]} - {1'b0, subtrahend[index][LOW_W-1:0]};
       f3_high[index] <= minuend[index][FRONT_W-1:LOW_W] - subtrahend[index][FRONT_W-1:LOW_W];
     end
-    f3_cp   <= FRONT_W'(cp);
+    f3_near <= scaled[C_NEAR];
+    f3_wide <= scaled[C_WIDE];
     f3_raw  <= {f2_raw_high + RAW_HIGH_W'(f2_raw_low[RAW_LOW_W]), f2_raw_low[RAW_LOW_W-1:0]};
     f3_mean <= f2_mean;
   end
@@ -223,8 +252,8 @@ module chg_error_front #(
   // F5 copies for pass 2
   always_ff @(posedge clk) begin
     f5_pw   <= f4_removed[PW];
-    f5_lg   <= f4_removed[LG];
     f5_pr   <= f4_removed[PR];
+    f5_fr   <= f4_removed[FR];
     f5_mean <= f4_mean;
   end
 
@@ -232,22 +261,23 @@ module chg_error_front #(
   // Neighbors
   // ==========================================================================
 
-  // Pass 1 leaves pr of lane LANES-1 here, the predecessor of lane 0.
-  always_ff @(posedge clk) begin
-    if (f5_valid) begin
-      pr_prev <= f5_pr;
-    end
-  end
-
-  // neighbor powers for h
+  // Pass 2 reuses its own value stream rather than a per-lane store. When
+  // lane m is at F5 the registers below hold the lanes before it, and pass 1
+  // leaves its last lanes there for lane 0. When lane m is at F6, pw[m+1] is
+  // at F5 and pw[m-1] two entries back, so h trails the lane's other values
+  // by one step. Lane LANES-1 takes pw[0] from a copy.
+  value_t fr_back1;
+  value_t fr_back2;
+  value_t fr_back3;
   value_t pw_back1;
   value_t pw_first;
 
-  // Pass 2 reuses its own pw stream rather than a per-lane store. When lane m
-  // is at F6, pw[m+1] is at F5 and pw[m-1] is two entries back, so h trails
-  // the lane's other values by one step. Lane LANES-1 takes pw[0] from a copy.
   always_ff @(posedge clk) begin
     if (f5_valid) begin
+      pr_prev  <= f5_pr;
+      fr_back1 <= f5_fr;
+      fr_back2 <= fr_back1;
+      fr_back3 <= fr_back2;
       pw_back1 <= f5_pw;
       pw_back2 <= pw_back1;
     end
@@ -256,7 +286,8 @@ module chg_error_front #(
     end
   end
 
-  assign pw_ahead = (f6_lane == LB'(LANES - 1)) ? pw_first : f5_pw;
+  assign fr_behind = (far_step == LB'(3)) ? fr_back3 : fr_back2;
+  assign pw_ahead  = (f6_lane == LB'(LANES - 1)) ? pw_first : f5_pw;
 
   // ==========================================================================
   // Pass 1 sums
@@ -346,39 +377,45 @@ module chg_error_front #(
   assign sum_pw    = removed_sum[PW];
   assign sum_lg    = removed_sum[LG];
   assign sum_pr    = removed_sum[PR];
+  assign sum_fr    = removed_sum[FR];
 
-  // X at F3, cp of lanes 0 to LANES-2
+  // all-lane sums less their mean parts at F3, kept in halves like the lane
+  // sums; the mean part is subtracted as its inverse plus one
+  localparam int ALL_LANE = 2;
+  localparam int ALL_NEAR = 0;
+  localparam int ALL_WIDE = 1;
   localparam int X_LOW_W = X_W / 2;
   localparam int X_HIGH_W = X_W - X_LOW_W;
 
-  logic                  x_add;
-  cross_t                cross_minus_wide;
-  cross_t                cross_plus_wide;
-  logic   [     X_W-1:0] cp_inverse;
-  logic   [   X_LOW_W:0] x_low_q;
-  logic   [X_HIGH_W-1:0] x_high_q;
+  cross_t                all_start  [ALL_LANE];
+  logic   [     X_W-1:0] all_inverse[ALL_LANE];
+  logic   [   X_LOW_W:0] all_low_q  [ALL_LANE];
+  logic   [X_HIGH_W-1:0] all_high_q [ALL_LANE];
 
-  assign x_add            = pass1_f3 && f3_lane != LB'(LANES - 1);
-  assign cross_minus_wide = X_W'($signed(cross_minus));
-  assign cross_plus_wide  = X_W'($signed(cross_plus));
-  assign cp_inverse       = ~(X_W'(f3_cp) <<< 1);
+  assign all_start[ALL_NEAR]   = X_W'($signed(near_sum));
+  assign all_start[ALL_WIDE]   = X_W'($signed(wide_sum));
+  assign all_inverse[ALL_NEAR] = ~X_W'(f3_near);
+  assign all_inverse[ALL_WIDE] = ~X_W'(f3_wide);
 
-  // X is kept in halves like the lane sums. Subtracting 2*cp is done as
-  // adding its inverse plus one.
   always_ff @(posedge clk) begin
-    if (start) begin
-      x_low_q  <= {1'b0, cross_minus_wide[X_LOW_W-1:0]} + {1'b0, cross_plus_wide[X_LOW_W-1:0]};
-      x_high_q <= cross_minus_wide[X_W-1:X_LOW_W] + cross_plus_wide[X_W-1:X_LOW_W];
-    end else if (x_add) begin
-      x_low_q  <= {1'b0, x_low_q[X_LOW_W-1:0]} + {1'b0, cp_inverse[X_LOW_W-1:0]} + 1'b1;
-      x_high_q <= x_high_q + cp_inverse[X_W-1:X_LOW_W] + X_HIGH_W'(x_low_q[X_LOW_W]);
-    end else begin
-      x_low_q[X_LOW_W] <= 1'b0;
-      x_high_q         <= x_high_q + X_HIGH_W'(x_low_q[X_LOW_W]);
+    for (int index = 0; index < ALL_LANE; index++) begin
+      if (start) begin
+        all_low_q[index]  <= {1'b0, all_start[index][X_LOW_W-1:0]};
+        all_high_q[index] <= all_start[index][X_W-1:X_LOW_W];
+      end else if (pass1_f3) begin
+        all_low_q[index] <= {1'b0, all_low_q[index][X_LOW_W-1:0]}
+            + {1'b0, all_inverse[index][X_LOW_W-1:0]} + 1'b1;
+        all_high_q[index] <= all_high_q[index] + all_inverse[index][X_W-1:X_LOW_W]
+            + X_HIGH_W'(all_low_q[index][X_LOW_W]);
+      end else begin
+        all_low_q[index][X_LOW_W] <= 1'b0;
+        all_high_q[index] <= all_high_q[index] + X_HIGH_W'(all_low_q[index][X_LOW_W]);
+      end
     end
   end
 
-  assign x_sum = {x_high_q, x_low_q[X_LOW_W-1:0]};
+  assign near_total = {all_high_q[ALL_NEAR], all_low_q[ALL_NEAR][X_LOW_W-1:0]};
+  assign wide_total = {all_high_q[ALL_WIDE], all_low_q[ALL_WIDE][X_LOW_W-1:0]};
 
   // ==========================================================================
   // Coherent trackers (pass 1, F2 and F3)
@@ -439,31 +476,44 @@ module chg_error_front #(
 
   assign check_off = !rst_n;
 
-  if (FRONT_W <= C2_W || RAW_W <= K_TERM_W || SUM_W < FRONT_W + LB || SUM_W < LAG_SUM_W)
+  if (FRONT_W <= C2_W || RAW_W <= K_TERM_W || SUM_W < FRONT_W + LB || SUM_W < LAG_SUM_W
+      || X_W <= C2_W + LB || X_W <= chg_pkg::cross_w(CFG))
   begin : g_width_check
     $error("chg_error_front: a value type is too narrow for exact sums");
   end
 
   // lane values against the snapshot they were read from, while it holds
-  logic signed [    MU_W-1:0] check_mu;
-  logic signed [    MU_W-1:0] check_mu_next;
-  logic signed [    C2_W-1:0] check_c2;
-  logic signed [    C2_W-1:0] check_cp;
-  value_t                     check_pw;
-  value_t                     check_lg;
-  value_t                     check_pr;
+  logic        [    LB-1:0] check_partner[PRODUCTS];
+  logic signed [  MU_W-1:0] check_mu;
+  logic signed [  C2_W-1:0] check_c      [PRODUCTS];
+  logic signed [  C2_W-1:0] check_near;
+  logic signed [  C2_W-1:0] check_wide;
+  value_t                   check_pw;
+  value_t                   check_pr;
+  value_t                   check_fr;
   logic signed [K_TERM_W-1:0] check_k_term;
-  raw_t                       check_raw;
+  raw_t                     check_raw;
 
-  assign check_mu      = MU_W'($signed(mean[issue_lane]) >>> mu_shift);
-  assign check_mu_next = MU_W'($signed(mean[next_lane]) >>> mu_shift);
-  assign check_c2      = C2_W'(SQUARE_W'(check_mu * check_mu)) <<< c2_shift;
-  assign check_cp      = C2_W'(SQUARE_W'(check_mu * check_mu_next)) <<< c2_shift;
-  assign check_pw      = $signed(FRONT_W'(power[issue_lane])) - FRONT_W'(check_c2);
-  assign check_lg      = FRONT_W'($signed(lag[issue_lane])) - FRONT_W'(check_c2);
-  assign check_pr      = FRONT_W'($signed(pair[issue_lane])) - FRONT_W'(check_cp);
-  assign check_k_term  = (K_TERM_W'(active[issue_lane].k) <<< block_log2) >>> KF;
-  assign check_raw     = RAW_W'($signed(mean[issue_lane])) + RAW_W'(check_k_term);
+  always_comb begin
+    check_partner[C_OWN]  = issue_lane;
+    check_partner[C_NEXT] = issue_lane + LB'(1);
+    check_partner[C_NEAR] = issue_lane + far_step - LB'(1);
+    check_partner[C_FAR]  = issue_lane + far_step;
+    check_partner[C_WIDE] = issue_lane + far_step + LB'(1);
+    check_mu = MU_W'($signed(mean[issue_lane]) >>> mu_shift);
+    for (int index = 0; index < PRODUCTS; index++) begin
+      check_c[index] = C2_W'(SQUARE_W'(check_mu * MU_W'($signed(
+          mean[check_partner[index]]) >>> mu_shift))) <<< c2_shift;
+    end
+  end
+
+  assign check_near   = check_c[C_NEAR];
+  assign check_wide   = check_c[C_WIDE];
+  assign check_pw     = $signed(FRONT_W'(power[issue_lane])) - FRONT_W'(check_c[C_OWN]);
+  assign check_pr     = FRONT_W'($signed(pair[issue_lane])) - FRONT_W'(check_c[C_NEXT]);
+  assign check_fr     = FRONT_W'($signed(far_sum[issue_lane])) - FRONT_W'(check_c[C_FAR]);
+  assign check_k_term = (K_TERM_W'(active[issue_lane].k) <<< block_log2) >>> KF;
+  assign check_raw    = RAW_W'($signed(mean[issue_lane])) + RAW_W'(check_k_term);
 
   a_raw :
   assert property (@(posedge clk) disable iff (check_off) $stable(
@@ -475,28 +525,38 @@ module chg_error_front #(
 
   a_mean_removed :
   assert property (@(posedge clk) disable iff (check_off) $stable(
-      {mean, power, pair, lag, block_log2}
+      {mean, power, pair, lag, far_sum, block_log2, lag_three}
   ) [* 5] ##0 f5_valid |-> f5_pw == $past(
       check_pw, 5
-  ) && f5_lg == $past(
-      check_lg, 5
   ) && f5_pr == $past(
       check_pr, 5
+  ) && f5_fr == $past(
+      check_fr, 5
   ))
   else $error("chg_error_front: mean-removed sums differ from the snapshot");
 
-  // lane sums and X, carries included, against single-adder references
+  a_all_lane_terms :
+  assert property (@(posedge clk) disable iff (check_off) $stable(
+      {mean, block_log2, lag_three}
+  ) [* 3] ##0 pass1_f3 |-> f3_near == $past(
+      check_near, 3
+  ) && f3_wide == $past(
+      check_wide, 3
+  ))
+  else $error("chg_error_front: mean part of an all-lane sum differs from the snapshot");
+
+  // lane sums and all-lane sums, carries included, against single adders
   logic                        started;
   logic signed [LAG_SUM_W-1:0] mean_check;
   logic signed [LAG_SUM_W-1:0] power_check;
   logic signed [LAG_SUM_W-1:0] lag_check;
   sum_t                        removed_check [   REMOVED];
-  cross_t                      x_check;
+  cross_t                      all_check     [  ALL_LANE];
   logic signed [LAG_SUM_W-1:0] field_held    [FIELD_SUMS];
   sum_t                        removed_held  [   REMOVED];
-  cross_t                      x_held;
+  cross_t                      all_held      [  ALL_LANE];
   logic                        carry_held;
-  logic                        removed_match;
+  logic                        sums_match;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -514,7 +574,8 @@ module chg_error_front #(
       for (int index = 0; index < REMOVED; index++) begin
         removed_check[index] <= '0;
       end
-      x_check <= cross_minus_wide + cross_plus_wide;
+      all_check[ALL_NEAR] <= all_start[ALL_NEAR];
+      all_check[ALL_WIDE] <= all_start[ALL_WIDE];
     end else begin
       if (pass1_f1) begin
         mean_check  <= mean_check + LAG_SUM_W'(f1_mean);
@@ -526,15 +587,16 @@ module chg_error_front #(
           removed_check[index] <= removed_check[index] + SUM_W'(f4_removed[index]);
         end
       end
-      if (x_add) begin
-        x_check <= x_check - (X_W'(f3_cp) <<< 1);
+      if (pass1_f3) begin
+        all_check[ALL_NEAR] <= all_check[ALL_NEAR] - X_W'(f3_near);
+        all_check[ALL_WIDE] <= all_check[ALL_WIDE] - X_W'(f3_wide);
       end
     end
   end
 
   always_comb begin
-    carry_held    = x_low_q[X_LOW_W];
-    removed_match = 1'b1;
+    carry_held = 1'b0;
+    sums_match = 1'b1;
     for (int index = 0; index < FIELD_SUMS; index++) begin
       field_held[index] = field_sum[index] + (LAG_SUM_W'(field_low_q[index][FIELD_LOW_W]) << FIELD_LOW_W);
       carry_held |= field_low_q[index][FIELD_LOW_W];
@@ -542,20 +604,24 @@ module chg_error_front #(
     for (int index = 0; index < REMOVED; index++) begin
       removed_held[index] = removed_sum[index] + (SUM_W'(removed_low_q[index][SUM_LOW_W]) << SUM_LOW_W);
       carry_held |= removed_low_q[index][SUM_LOW_W];
-      removed_match &= removed_held[index] == removed_check[index];
+      sums_match &= removed_held[index] == removed_check[index];
     end
-    x_held = x_sum + (X_W'(x_low_q[X_LOW_W]) << X_LOW_W);
+    for (int index = 0; index < ALL_LANE; index++) begin
+      all_held[index] = {all_high_q[index], all_low_q[index][X_LOW_W-1:0]}
+          + (X_W'(all_low_q[index][X_LOW_W]) << X_LOW_W);
+      carry_held |= all_low_q[index][X_LOW_W];
+      sums_match &= all_held[index] == all_check[index];
+    end
   end
 
   a_lane_sums :
   assert property (@(posedge clk) disable iff (check_off) started |-> field_held[SUM_MEAN] == mean_check
-      && field_held[SUM_POWER] == power_check && field_held[SUM_LAG] == lag_check
-      && removed_match && x_held == x_check)
+      && field_held[SUM_POWER] == power_check && field_held[SUM_LAG] == lag_check && sums_match)
   else $error("chg_error_front: split accumulation of a lane sum is wrong");
 
   a_sums_whole :
-  assert property (@(posedge clk) disable iff (check_off) !start && !pass1_f1 && !pass1_f4
-      && !x_add |=> !carry_held)
+  assert property (@(posedge clk) disable iff (check_off) !start && !pass1_f1 && !pass1_f3
+      && !pass1_f4 |=> !carry_held)
   else $error("chg_error_front: a lane sum carry was not taken in");
 `endif
 
