@@ -1,5 +1,5 @@
 // ============================================================================
-// chg_error_sv : qualifier, D and verdict of the error former
+// chg_error_qual.sv : qualifier and verdict of the error former
 // ============================================================================
 
 module chg_error_qual #(
@@ -16,7 +16,6 @@ module chg_error_qual #(
   input  logic        [            chg_pkg::SHIFT_W-1:0] degen_shift,
   input  logic        [            chg_pkg::SHIFT_W-1:0] coh_shift,
   input  logic        [            chg_pkg::SHIFT_W-1:0] mean_shift,
-  input  logic        [            chg_pkg::SHIFT_W-1:0] bfreeze_shift,
   input  logic        [            chg_pkg::COUNT_W-1:0] clip_limit,
   input  logic        [            chg_pkg::SHIFT_W-1:0] block_log2,
   input  logic                                           enabled,
@@ -27,12 +26,8 @@ module chg_error_qual #(
   input  logic                                           at_sums,
   input  logic                                           at_level,
   input  logic                                           at_coherent,
-  input  logic                                           at_product,
-  input  logic                                           at_d,
-  input  logic                                           at_join,
-  input  logic                                           at_floor,
   input  logic                                           at_verdict,
-  // pass 1 sums and products
+  // pass 1 sums and figures
   input  value_t                                         p_value,
   input  sum_t                                           sum_power,
   input  sum_t                                           sum_lag,
@@ -42,8 +37,12 @@ module chg_error_qual #(
   input  logic        [$clog2(chg_pkg::mean_w(CFG))-1:0] alt_top,
   input  raw_t                                           raw_max,
   input  raw_t                                           raw_min,
-  input  logic signed [       2*chg_pkg::err_w(CFG)-1:0] p_product,
-  input  logic signed [       2*chg_pkg::err_w(CFG)-1:0] lag_product,
+  input  logic                                           b_freeze,
+  input  logic                                           s_freeze,
+  input  logic                                           b_alt_hold,
+  input  logic signed [       chg_pkg::STEP_SHIFT_W-1:0] shift_g,
+  input  logic signed [       chg_pkg::STEP_SHIFT_W-1:0] shift_s,
+  input  logic signed [       chg_pkg::STEP_SHIFT_W-1:0] shift_b,
   // figures and verdict
   output logic                                           p_positive,
   output logic        [      $clog2($bits(value_t))-1:0] p_top,
@@ -51,15 +50,12 @@ module chg_error_qual #(
 );
 
   localparam int LB = chg_pkg::lane_bits(CFG);
-  localparam int EW = chg_pkg::err_w(CFG);
   localparam int POWER_W = chg_pkg::power_w(CFG);
   localparam int FRONT_W = $bits(value_t);
   localparam int SUM_W = $bits(sum_t);
   localparam int RAW_W = $bits(raw_t);
   localparam int DEGEN_W = SUM_W + 2;
   localparam int LEVEL_W = 10;
-  localparam int PRODUCT_W = 2 * EW;
-  localparam int D_W = PRODUCT_W + LB + 2;
   localparam int P_POS_W = $clog2(FRONT_W);
   localparam int RAW_POWER_POS_W = $clog2(POWER_W);
   localparam int SPREAD_POS_W = $clog2(RAW_W);
@@ -269,101 +265,6 @@ module chg_error_qual #(
   assign p_top      = p_top_q;
 
   // ==========================================================================
-  // Pass 1 D and B freeze
-  // ==========================================================================
-
-  localparam int D_LOW_W = D_W / 2;
-  localparam int D_HIGH_W = D_W - D_LOW_W;
-
-  logic signed [     D_W-1:0] p_shifted;
-  logic signed [     D_W-1:0] p_once;
-  logic signed [     D_W-1:0] lag_shifted;
-  logic signed [     D_W-1:0] lag_once;
-  logic signed [ D_LOW_W+1:0] d_low_q;
-  logic        [D_HIGH_W-1:0] d_high_q;
-  logic signed [     D_W-1:0] d_q;
-  logic        [   D_LOW_W:0] square_low_q;
-  logic        [D_HIGH_W-1:0] square_high_q;
-  logic signed [     D_W-1:0] square_term_q;
-  logic                       d_negative_q;
-
-  // 2*(LANES-1)*x and (LANES-1)*x as shifts and a subtract
-  assign p_shifted   = D_W'(p_product) <<< LB;
-  assign p_once      = D_W'(p_product);
-  assign lag_shifted = D_W'(lag_product) <<< (LB + 1);
-  assign lag_once    = D_W'(lag_product) <<< 1;
-
-  // The wide sums are split over two steps, with the carry or borrow of the
-  // low half registered, to keep the carry chains within one clock. The low
-  // half of D carries -1, 0 or +1.
-  always_ff @(posedge clk) begin
-    if (at_product) begin
-      d_low_q <= {2'b0, p_shifted[D_LOW_W-1:0]} - {2'b0, lag_shifted[D_LOW_W-1:0]}
-          + {2'b0, lag_once[D_LOW_W-1:0]};
-      d_high_q <= p_shifted[D_W-1:D_LOW_W] - lag_shifted[D_W-1:D_LOW_W] + lag_once[D_W-1:D_LOW_W];
-    end
-    if (at_d) begin
-      d_q           <= {d_high_q + D_HIGH_W'(d_low_q >>> D_LOW_W), d_low_q[D_LOW_W-1:0]};
-      square_low_q  <= {1'b0, p_shifted[D_LOW_W-1:0]} - {1'b0, p_once[D_LOW_W-1:0]};
-      square_high_q <= p_shifted[D_W-1:D_LOW_W] - p_once[D_W-1:D_LOW_W];
-    end
-    if (at_join) begin
-      square_term_q <= {
-        square_high_q - D_HIGH_W'(square_low_q[D_LOW_W]), square_low_q[D_LOW_W-1:0]
-      };
-    end
-    if (at_floor) begin
-      d_negative_q <= d_q[D_W-1];
-    end
-  end
-
-  // abs(D) < F holds when D - F and -D - F are both negative, so abs(D) is
-  // never formed. Both are summed in D_W + 1 bits, in halves over FLOOR_STEP
-  // and VERDICT_STEP, with the carry of the low half registered.
-  localparam int FREEZE_W = D_W + 1;
-  localparam int FREEZE_LOW_W = FREEZE_W / 2;
-  localparam int FREEZE_HIGH_W = FREEZE_W - FREEZE_LOW_W;
-  localparam int BOUNDS = 2;
-
-  logic [          D_W-1:0] freeze_floor;
-  logic [     FREEZE_W-1:0] floor_inverse;
-  logic [     FREEZE_W-1:0] bound_d       [BOUNDS];
-  logic [              1:0] bound_ones    [BOUNDS];
-  logic [ FREEZE_LOW_W+1:0] bound_low_q   [BOUNDS];
-  logic [FREEZE_HIGH_W-1:0] bound_high_q  [BOUNDS];
-  logic [FREEZE_HIGH_W-1:0] bound_high    [BOUNDS];
-  logic                     b_freeze;
-
-  // bounds as D + ~F + 1 and ~D + ~F + 2
-  assign freeze_floor  = D_W'(square_term_q >>> bfreeze_shift);
-  assign floor_inverse = ~FREEZE_W'(freeze_floor);
-  assign bound_d[0]    = FREEZE_W'(d_q);
-  assign bound_ones[0]  = 2'd1;
-  assign bound_d[1]    = ~FREEZE_W'(d_q);
-  assign bound_ones[1]  = 2'd2;
-
-  always_ff @(posedge clk) begin
-    if (at_floor) begin
-      for (int index = 0; index < BOUNDS; index++) begin
-        bound_low_q[index] <= (FREEZE_LOW_W + 2)'(bound_d[index][FREEZE_LOW_W-1:0])
-            + (FREEZE_LOW_W + 2)'(floor_inverse[FREEZE_LOW_W-1:0])
-            + (FREEZE_LOW_W + 2)'(bound_ones[index]);
-        bound_high_q[index] <= bound_d[index][FREEZE_W-1:FREEZE_LOW_W]
-            + floor_inverse[FREEZE_W-1:FREEZE_LOW_W];
-      end
-    end
-  end
-
-  always_comb begin
-    for (int index = 0; index < BOUNDS; index++) begin
-      bound_high[index] = bound_high_q[index]
-          + FREEZE_HIGH_W'(bound_low_q[index][FREEZE_LOW_W+1:FREEZE_LOW_W]);
-    end
-  end
-
-  assign b_freeze = bound_high[0][FREEZE_HIGH_W-1] && bound_high[1][FREEZE_HIGH_W-1];
-
-  // ==========================================================================
   // Verdict
   // ==========================================================================
 
@@ -378,13 +279,16 @@ module chg_error_qual #(
         verdict_q.qualified  <= ~|reasons;
         verdict_q.reasons    <= reasons;
         verdict_q.b_freeze   <= b_freeze;
-        verdict_q.d_negative <= d_negative_q;
+        verdict_q.s_freeze   <= s_freeze;
+        verdict_q.b_alt_hold <= b_alt_hold;
+        verdict_q.shift_g    <= shift_g;
+        verdict_q.shift_s    <= shift_s;
+        verdict_q.shift_b    <= shift_b;
       end
     end
   end
 
   assign verdict = verdict_q;
-
 
   // ==========================================================================
   // Assertions
@@ -397,53 +301,28 @@ module chg_error_qual #(
 
   assign check_off = !rst_n;
 
-  // D and the freeze floor term against single-adder references
-  logic signed [D_W-1:0] d_check;
-  logic signed [D_W-1:0] square_check;
-
-  assign d_check      = p_shifted - lag_shifted + lag_once;
-  assign square_check = p_shifted - p_once;
-
-  a_d_value :
-  assert property (@(posedge clk) disable iff (check_off) at_join |-> d_q == $past(d_check, 2))
-  else $error("chg_error: split D is wrong");
-
-  a_square_term :
-  assert property (@(posedge clk) disable iff (check_off) at_floor |-> square_term_q == $past(
-      square_check, 2
-  ))
-  else $error("chg_error: split freeze floor term is wrong");
-
   a_spread :
   assert property (@(posedge clk) disable iff (check_off) at_level |-> spread_q == RAW_W'(
       raw_max - raw_min
   ))
   else $error("chg_error: split spread is wrong");
 
-  // degenerate test and B freeze written as in the specification
+  // degenerate test written as in the specification
   logic signed [DEGEN_W-1:0] lag_magnitude;
   logic signed [DEGEN_W-1:0] lg_magnitude;
   logic signed [DEGEN_W-1:0] raw_margin;
   logic signed [DEGEN_W-1:0] removed_margin;
-  logic        [    D_W-1:0] d_magnitude;
 
   assign lag_magnitude  = lag_total[DEGEN_W-1] ? -lag_total : lag_total;
   assign lg_magnitude   = lg_total[DEGEN_W-1] ? -lg_total : lg_total;
   assign raw_margin     = power_total - lag_magnitude - power_floor;
   assign removed_margin = pw_total - lg_magnitude - pw_floor;
-  assign d_magnitude    = d_q[D_W-1] ? D_W'(-d_q) : D_W'(d_q);
 
   a_degenerate :
   assert property (@(posedge clk) disable iff (check_off) at_level |=> degenerate_q == $past(
       raw_margin[DEGEN_W-1] || removed_margin[DEGEN_W-1], 2
   ))
   else $error("chg_error: split degenerate test is wrong");
-
-  a_b_freeze :
-  assert property (@(posedge clk) disable iff (check_off) at_verdict |-> b_freeze == $past(
-      d_magnitude < freeze_floor
-  ))
-  else $error("chg_error: split B freeze test is wrong");
 `endif
 
 endmodule
