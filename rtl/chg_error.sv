@@ -36,6 +36,8 @@ module chg_error #(
   localparam int MF = chg_pkg::MEAN_FRAC;
   localparam int EF = chg_pkg::err_frac(CFG);
   localparam int EW = chg_pkg::err_w(CFG);
+  localparam int WW = EW + 1;
+  localparam int GW = chg_pkg::grad_w(CFG);
   localparam int SEQ_LEN = chg_pkg::seq_len(CFG);
   localparam int LOG2_W = chg_pkg::SHIFT_W;
   localparam int LOG2_MAX = chg_pkg::BLOCK_LOG2_MAX;
@@ -59,14 +61,18 @@ module chg_error #(
   localparam int X_W = max_of(CROSS_W + 1, C2_W + LB + 1) + 1;
   localparam int P_POS_W = $clog2(FRONT_W);
 
-  // normalized values and products
-  localparam int NORM_W = max_of(max_of(FRONT_W + 1, X_W - LB), MEAN_W + 1);
+  // normalized values and products; u and v add two lane values and twice
+  // a lane average, so they take two bits over a lane value
+  localparam int NORM_W = max_of(max_of(FRONT_W + 2, X_W - LB), MEAN_W + 1);
   localparam int AMOUNT_W = $clog2(NORM_W + EF + 1);
-  localparam int PRODUCT_W = 2 * EW;
+  localparam int PRODUCT_W = WW + EW;
   localparam int DIFF_W = PRODUCT_W + 1;
   localparam int TRUNC_W = DIFF_W - EF;
+  localparam int TERM_W = PRODUCT_W - EF;
+  localparam int GRAD_SUM_W = TERM_W + 2;
 
   localparam logic signed [TRUNC_W-1:0] E_LIMIT = TRUNC_W'((64'sd1 <<< (EW - 1)) - 1);
+  localparam logic signed [GRAD_SUM_W-1:0] G_LIMIT = GRAD_SUM_W'((64'sd1 <<< (GW - 1)) - 1);
 
   typedef logic signed [NORM_W-1:0] norm_value_t;
   typedef logic [AMOUNT_W-1:0] norm_amount_t;
@@ -75,23 +81,17 @@ module chg_error #(
   // Schedule (sequence steps, step 0 is the cycle after snap_valid)
   // ==========================================================================
 
-  // Pass 1 issues lanes at steps 0 to LANES-1 and pass 2 at PASS2_STEP on.
-  // The pass 2 gap keeps both multipliers free for the pass 1 products.
-  localparam int GAP = 5;
-  localparam int PASS2_STEP = LANES + GAP;
+  // Pass 1 issues lanes at steps 0 to LANES-1. The figures take the
+  // normalized correlations at NORMED_STEP and are done FIGURES_DONE steps
+  // later, and pass 2 starts so that its first error follows the verdict.
+  localparam int FIGURES_DONE = 27;
   localparam int SPREAD_STEP = LANES + 4;
   localparam int SUMS_STEP = LANES + 5;
   localparam int FIGURE_STEP = SUMS_STEP + 1;
   localparam int LEVEL_STEP = SUMS_STEP + 1;
   localparam int COHERENT_STEP = SUMS_STEP + 2;
   localparam int NORMED_STEP = FIGURE_STEP + 4;
-  localparam int MULT_STEP = NORMED_STEP + 1;
-  localparam int SQUARE_STEP = MULT_STEP + 1;
-  localparam int PRODUCT_STEP = MULT_STEP + 2;
-  localparam int D_STEP = PRODUCT_STEP + 1;
-  localparam int JOIN_STEP = PRODUCT_STEP + 2;
-  localparam int FLOOR_STEP = PRODUCT_STEP + 3;
-  localparam int VERDICT_STEP = PRODUCT_STEP + 4;
+  localparam int VERDICT_STEP = NORMED_STEP + FIGURES_DONE;
   localparam int LAST_STEP = SEQ_LEN - 1;
   localparam int STEP_W = $clog2(SEQ_LEN);
 
@@ -106,6 +106,8 @@ module chg_error #(
   localparam int NORM_OUT = 10;
   localparam int MULT_IN = 11;
   localparam int ERR_STAGE = 16;
+
+  localparam int PASS2_STEP = VERDICT_STEP + 2 - ERR_STAGE;
 
   // ==========================================================================
   // Sequence counter
@@ -140,12 +142,6 @@ module chg_error #(
   logic at_level;
   logic at_coherent;
   logic at_normed;
-  logic at_mult;
-  logic at_square;
-  logic at_product;
-  logic at_d;
-  logic at_join;
-  logic at_floor;
   logic at_verdict;
 
   assign at_spread   = busy_q && step_q == STEP_W'(SPREAD_STEP);
@@ -154,12 +150,6 @@ module chg_error #(
   assign at_level    = busy_q && step_q == STEP_W'(LEVEL_STEP);
   assign at_coherent = busy_q && step_q == STEP_W'(COHERENT_STEP);
   assign at_normed   = busy_q && step_q == STEP_W'(NORMED_STEP);
-  assign at_mult     = busy_q && step_q == STEP_W'(MULT_STEP);
-  assign at_square   = busy_q && step_q == STEP_W'(SQUARE_STEP);
-  assign at_product  = busy_q && step_q == STEP_W'(PRODUCT_STEP);
-  assign at_d        = busy_q && step_q == STEP_W'(D_STEP);
-  assign at_join     = busy_q && step_q == STEP_W'(JOIN_STEP);
-  assign at_floor    = busy_q && step_q == STEP_W'(FLOOR_STEP);
   assign at_verdict  = busy_q && step_q == STEP_W'(VERDICT_STEP);
 
   // ==========================================================================
@@ -235,26 +225,32 @@ module chg_error #(
   typedef logic signed [RAW_W-1:0] raw_t;
 
   logic         [   LOG2_W-1:0] block_log2;
+  logic                         lag_three;
   sum_t                         sum_mean;
   sum_t                         sum_power;
   sum_t                         sum_lag;
   sum_t                         sum_pw;
   sum_t                         sum_lg;
   sum_t                         sum_pr;
-  cross_t                       x_sum;
+  sum_t                         sum_fr;
+  cross_t                       near_total;
+  cross_t                       wide_total;
   logic                         alt_found;
   logic         [ALT_POS_W-1:0] alt_top;
   raw_t                         raw_max;
   raw_t                         raw_min;
   front_value_t                 f5_pw;
-  front_value_t                 f5_lg;
   front_value_t                 f5_pr;
+  front_value_t                 f5_fr;
   logic signed  [   MEAN_W-1:0] f5_mean;
   front_value_t                 pr_prev;
+  front_value_t                 fr_behind;
   front_value_t                 pw_ahead;
   front_value_t                 pw_back2;
 
+  // d stays at 2 with two lanes
   assign block_log2 = snap.info.block_log2;
+  assign lag_three  = LANES > 2 && snap.far_lag == chg_pkg::FAR_LAG_W'(3);
 
   chg_error_front #(
     .CFG    (CFG),
@@ -264,82 +260,95 @@ module chg_error #(
     .cross_t(cross_t),
     .raw_t  (raw_t)
   ) u_front (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .mean       (snap.mean),
-    .power      (snap.power),
-    .pair       (snap.pair),
-    .lag        (snap.lag),
-    .alt        (snap.alt),
-    .cross_minus(snap.near_sum),
-    .cross_plus (snap.wide_sum),
-    .block_log2 (block_log2),
-    .active     (active),
-    .start      (start),
-    .issue_lane (issue_lane),
-    .ahead_lane (ahead_lane),
-    .pass1_f1   (pass1_f1),
-    .pass1_f2   (pass1_f2),
-    .pass1_f3   (pass1_f3),
-    .pass1_f4   (pass1_f4),
-    .f3_lane    (stage_tag[F3].lane),
-    .f5_valid   (stage_tag[F5].valid),
-    .f5_lane    (stage_tag[F5].lane),
-    .f6_lane    (stage_tag[F6].lane),
-    .sum_mean   (sum_mean),
-    .sum_power  (sum_power),
-    .sum_lag    (sum_lag),
-    .sum_pw     (sum_pw),
-    .sum_lg     (sum_lg),
-    .sum_pr     (sum_pr),
-    .x_sum      (x_sum),
-    .alt_found  (alt_found),
-    .alt_top    (alt_top),
-    .raw_max    (raw_max),
-    .raw_min    (raw_min),
-    .f5_pw      (f5_pw),
-    .f5_lg      (f5_lg),
-    .f5_pr      (f5_pr),
-    .f5_mean    (f5_mean),
-    .pr_prev    (pr_prev),
-    .pw_ahead   (pw_ahead),
-    .pw_back2   (pw_back2)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .mean      (snap.mean),
+    .power     (snap.power),
+    .pair      (snap.pair),
+    .lag       (snap.lag),
+    .alt       (snap.alt),
+    .far_sum   (snap.far_sum),
+    .near_sum  (snap.near_sum),
+    .wide_sum  (snap.wide_sum),
+    .block_log2(block_log2),
+    .lag_three (lag_three),
+    .active    (active),
+    .start     (start),
+    .issue_lane(issue_lane),
+    .ahead_lane(ahead_lane),
+    .pass1_f1  (pass1_f1),
+    .pass1_f2  (pass1_f2),
+    .pass1_f3  (pass1_f3),
+    .pass1_f4  (pass1_f4),
+    .f3_lane   (stage_tag[F3].lane),
+    .f5_valid  (stage_tag[F5].valid),
+    .f5_lane   (stage_tag[F5].lane),
+    .f6_lane   (stage_tag[F6].lane),
+    .sum_mean  (sum_mean),
+    .sum_power (sum_power),
+    .sum_lag   (sum_lag),
+    .sum_pw    (sum_pw),
+    .sum_lg    (sum_lg),
+    .sum_pr    (sum_pr),
+    .sum_fr    (sum_fr),
+    .near_total(near_total),
+    .wide_total(wide_total),
+    .alt_found (alt_found),
+    .alt_top   (alt_top),
+    .raw_max   (raw_max),
+    .raw_min   (raw_min),
+    .f5_pw     (f5_pw),
+    .f5_pr     (f5_pr),
+    .f5_fr     (f5_fr),
+    .f5_mean   (f5_mean),
+    .pr_prev   (pr_prev),
+    .fr_behind (fr_behind),
+    .pw_ahead  (pw_ahead),
+    .pw_back2  (pw_back2)
   );
 
   // block figures
   logic signed [FRONT_W-1:0] p_value;
-  logic signed [FRONT_W-1:0] a_lag;
   logic signed [FRONT_W-1:0] a_pair;
+  logic signed [FRONT_W-1:0] a_far;
   logic signed [ MEAN_W-1:0] a_mean;
+  norm_value_t               a_near;
+  norm_value_t               a_wide;
   logic                      p_positive_q;
   logic        [P_POS_W-1:0] p_top_q;
 
   assign p_value = FRONT_W'(sum_pw >>> LB);
-  assign a_lag   = FRONT_W'(sum_lg >>> LB);
   assign a_pair  = FRONT_W'(sum_pr >>> LB);
+  assign a_far   = FRONT_W'(sum_fr >>> LB);
   assign a_mean  = MEAN_W'(sum_mean >>> LB);
+  assign a_near  = NORM_W'(near_total >>> LB);
+  assign a_wide  = NORM_W'(wide_total >>> LB);
 
   // ==========================================================================
   // Normalizers
   // ==========================================================================
 
   // 0: P, then pw - P (e_g)
-  // 1: A_lag, then lg - A_lag (a)
-  // 2: A_pair, then pr - pr[m-1] (s)
-  // 3: X >>> LB, then mean - A_mean (e_k)
-  // 4: pass 2 only, pw[m+1] - pw[m-1] (h), one step later
-  localparam int NORMS = 5;
+  // 1: A_pair, then pr - pr[m-1] (s)
+  // 2: A_near, then pr + pr[m-1] - 2*A_pair (u)
+  // 3: A_far, then fr + fr[m-d] - 2*A_far (v)
+  // 4: A_wide, then mean - A_mean (e_k)
+  // 5: pass 2 only, pw[m+1] - pw[m-1] (h), one step later
+  localparam int NORMS = 6;
   localparam int NORM_G = 0;
-  localparam int NORM_A = 1;
-  localparam int NORM_S = 2;
-  localparam int NORM_K = 3;
-  localparam int NORM_H = 4;
+  localparam int NORM_S = 1;
+  localparam int NORM_U = 2;
+  localparam int NORM_V = 3;
+  localparam int NORM_K = 4;
+  localparam int NORM_H = 5;
   localparam int HALF_W = NORM_W / 2;
   localparam int UPPER_W = NORM_W - HALF_W;
 
-  norm_value_t                 norm_minuend   [NORMS];
-  norm_value_t                 norm_subtrahend[NORMS];
-  logic         [    HALF_W:0] norm_low_q     [NORMS];
+  norm_value_t                 norm_first     [NORMS];
+  norm_value_t                 norm_second    [NORMS];
+  norm_value_t                 norm_less      [NORMS];
+  logic         [  NORM_W-1:0] norm_inverse   [NORMS];
+  logic         [  HALF_W+1:0] norm_low_q     [NORMS];
   logic         [ UPPER_W-1:0] norm_high_q    [NORMS];
   norm_value_t                 norm_joined    [NORMS];
   norm_value_t                 norm_value     [NORMS];
@@ -360,35 +369,52 @@ module chg_error #(
     end
   end
 
-  // pass 2 differences
+  // pass 2 inputs, first + second - less
   always_comb begin
-    norm_minuend[NORM_G]    = NORM_W'(f5_pw);
-    norm_subtrahend[NORM_G] = NORM_W'(p_value);
-    norm_minuend[NORM_A]    = NORM_W'(f5_lg);
-    norm_subtrahend[NORM_A] = NORM_W'(a_lag);
-    norm_minuend[NORM_S]    = NORM_W'(f5_pr);
-    norm_subtrahend[NORM_S] = NORM_W'(pr_prev);
-    norm_minuend[NORM_K]    = NORM_W'(f5_mean);
-    norm_subtrahend[NORM_K] = NORM_W'(a_mean);
-    norm_minuend[NORM_H]    = NORM_W'(pw_ahead);
-    norm_subtrahend[NORM_H] = NORM_W'(pw_back2);
+    norm_first[NORM_G]  = NORM_W'(f5_pw);
+    norm_second[NORM_G] = '0;
+    norm_less[NORM_G]   = NORM_W'(p_value);
+    norm_first[NORM_S]  = NORM_W'(f5_pr);
+    norm_second[NORM_S] = '0;
+    norm_less[NORM_S]   = NORM_W'(pr_prev);
+    norm_first[NORM_U]  = NORM_W'(f5_pr);
+    norm_second[NORM_U] = NORM_W'(pr_prev);
+    norm_less[NORM_U]   = NORM_W'(a_pair) <<< 1;
+    norm_first[NORM_V]  = NORM_W'(f5_fr);
+    norm_second[NORM_V] = NORM_W'(fr_behind);
+    norm_less[NORM_V]   = NORM_W'(a_far) <<< 1;
+    norm_first[NORM_K]  = NORM_W'(f5_mean);
+    norm_second[NORM_K] = '0;
+    norm_less[NORM_K]   = NORM_W'(a_mean);
+    norm_first[NORM_H]  = NORM_W'(pw_ahead);
+    norm_second[NORM_H] = '0;
+    norm_less[NORM_H]   = NORM_W'(pw_back2);
   end
 
-  // The differences are formed in halves over two steps, with the borrow of
-  // the low half registered, to keep the carry chains within one clock.
+  // The inputs are summed in halves over two steps, with the carry of the
+  // low half registered, to keep the carry chains within one clock. The
+  // subtrahend is added as its inverse plus one.
+  always_comb begin
+    for (int index = 0; index < NORMS; index++) begin
+      norm_inverse[index] = ~norm_less[index];
+    end
+  end
+
   always_ff @(posedge clk) begin
     for (int index = 0; index < NORMS; index++) begin
-      norm_low_q[index] <= {1'b0, norm_minuend[index][HALF_W-1:0]}
-          - {1'b0, norm_subtrahend[index][HALF_W-1:0]};
-      norm_high_q[index] <= norm_minuend[index][NORM_W-1:HALF_W]
-          - norm_subtrahend[index][NORM_W-1:HALF_W];
+      norm_low_q[index] <= (HALF_W + 2)'(norm_first[index][HALF_W-1:0])
+          + (HALF_W + 2)'(norm_second[index][HALF_W-1:0])
+          + (HALF_W + 2)'(norm_inverse[index][HALF_W-1:0]) + (HALF_W + 2)'(1);
+      norm_high_q[index] <= norm_first[index][NORM_W-1:HALF_W]
+          + norm_second[index][NORM_W-1:HALF_W] + norm_inverse[index][NORM_W-1:HALF_W];
     end
   end
 
   always_comb begin
     for (int index = 0; index < NORMS; index++) begin
       norm_joined[index] = {
-        norm_high_q[index] - UPPER_W'(norm_low_q[index][HALF_W]), norm_low_q[index][HALF_W-1:0]
+        norm_high_q[index] + UPPER_W'(norm_low_q[index][HALF_W+1:HALF_W]),
+        norm_low_q[index][HALF_W-1:0]
       };
     end
   end
@@ -397,18 +423,18 @@ module chg_error #(
   always_ff @(posedge clk) begin
     if (at_figures) begin
       norm_value[NORM_G] <= NORM_W'(p_value);
-      norm_value[NORM_A] <= NORM_W'(a_lag);
       norm_value[NORM_S] <= NORM_W'(a_pair);
-      norm_value[NORM_K] <= NORM_W'(x_sum >>> LB);
+      norm_value[NORM_U] <= a_near;
+      norm_value[NORM_V] <= NORM_W'(a_far);
+      norm_value[NORM_K] <= a_wide;
       k_amount_q         <= AMOUNT_W'(p_top_q);
       k_zero_q           <= !p_positive_q;
     end else begin
-      norm_value[NORM_G] <= norm_joined[NORM_G];
-      norm_value[NORM_A] <= norm_joined[NORM_A];
-      norm_value[NORM_S] <= norm_joined[NORM_S];
-      norm_value[NORM_K] <= norm_joined[NORM_K];
-      k_amount_q         <= AMOUNT_W'(block_log2) + AMOUNT_W'(WIDTH);
-      k_zero_q           <= 1'b0;
+      for (int index = 0; index < NORM_H; index++) begin
+        norm_value[index] <= norm_joined[index];
+      end
+      k_amount_q <= AMOUNT_W'(block_log2) + AMOUNT_W'(WIDTH);
+      k_zero_q   <= 1'b0;
     end
     norm_value[NORM_H] <= norm_joined[NORM_H];
   end
@@ -439,108 +465,53 @@ module chg_error #(
     );
   end
 
-  // pass 1 normalized figures
-  logic signed [EW-1:0] norm_p_q;
-  logic signed [EW-1:0] norm_lag_q;
-  logic signed [EW-1:0] norm_pair_q;
-  logic signed [EW-1:0] norm_x_q;
-
-  always_ff @(posedge clk) begin
-    if (at_normed) begin
-      norm_p_q    <= norm_result[NORM_G];
-      norm_lag_q  <= norm_result[NORM_A];
-      norm_pair_q <= norm_result[NORM_S];
-      norm_x_q    <= norm_result[NORM_K];
-    end
-  end
-
   // ==========================================================================
-  // Multipliers
+  // Qualifier and pass 1 figures
   // ==========================================================================
 
-  // P side: nP*nX, then nP*nP, then nP*a per lane
-  // lag side: nL*nR, then nL*e_g per lane
-  // skew side: nP*s per lane
-  // neighbor side: nR*h per lane
-  logic signed [       EW-1:0] a_q;
-  logic signed [       EW-1:0] s_q;
-  logic signed [       EW-1:0] e_g_q;
-  logic signed [       EW-1:0] p_operand;
-  logic signed [       EW-1:0] lag_operand;
-  logic                        p_in_valid;
-  logic                        lag_in_valid;
-  logic                        p_out_valid;
-  logic                        lag_out_valid;
-  logic                        skew_out_valid;
-  logic                        neighbor_out_valid;
-  logic signed [PRODUCT_W-1:0] p_product;
-  logic signed [PRODUCT_W-1:0] lag_product;
-  logic signed [PRODUCT_W-1:0] skew_product;
-  logic signed [PRODUCT_W-1:0] neighbor_product;
+  logic                                    figures_done;
+  logic                                    b_freeze;
+  logic                                    s_freeze;
+  logic                                    b_alt_hold;
+  logic signed [chg_pkg::STEP_SHIFT_W-1:0] shift_g;
+  logic signed [chg_pkg::STEP_SHIFT_W-1:0] shift_s;
+  logic signed [chg_pkg::STEP_SHIFT_W-1:0] shift_b;
+  logic signed [                   EW-1:0] r0;
+  logic signed [                   EW-1:0] r1;
+  logic signed [                   WW-1:0] w_bp;
+  logic signed [                   WW-1:0] w_b1;
+  logic signed [                   WW-1:0] w_bd;
 
-  // a, s and e_g wait a step for h
-  always_ff @(posedge clk) begin
-    a_q   <= norm_result[NORM_A];
-    s_q   <= norm_result[NORM_S];
-    e_g_q <= norm_result[NORM_G];
-  end
-
-  assign p_operand    = at_mult ? norm_x_q : at_square ? norm_p_q : a_q;
-  assign lag_operand  = at_mult ? norm_pair_q : e_g_q;
-  assign p_in_valid   = at_mult || at_square || pass2_mult;
-  assign lag_in_valid = at_mult || pass2_mult;
-
-  chg_error_mult #(
+  chg_error_figures #(
     .CFG(CFG)
-  ) u_p_mult (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .in_valid (p_in_valid),
-    .a        (norm_p_q),
-    .b        (p_operand),
-    .out_valid(p_out_valid),
-    .product  (p_product)
+  ) u_figures (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .b_det_shift (qual.b_det_shift),
+    .b_sens_shift(qual.b_sens_shift),
+    .s_sens_shift(qual.s_sens_shift),
+    .alt_shift   (qual.alt_shift),
+    .lag_three   (lag_three),
+    .p_positive  (p_positive_q),
+    .load        (at_normed),
+    .r0_in       (norm_result[NORM_G]),
+    .r1_in       (norm_result[NORM_S]),
+    .rd_in       (norm_result[NORM_V]),
+    .rn_in       (norm_result[NORM_U]),
+    .rw_in       (norm_result[NORM_K]),
+    .r0          (r0),
+    .r1          (r1),
+    .w_bp        (w_bp),
+    .w_b1        (w_b1),
+    .w_bd        (w_bd),
+    .done        (figures_done),
+    .b_freeze    (b_freeze),
+    .s_freeze    (s_freeze),
+    .b_alt_hold  (b_alt_hold),
+    .shift_g     (shift_g),
+    .shift_s     (shift_s),
+    .shift_b     (shift_b)
   );
-
-  chg_error_mult #(
-    .CFG(CFG)
-  ) u_lag_mult (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .in_valid (lag_in_valid),
-    .a        (norm_lag_q),
-    .b        (lag_operand),
-    .out_valid(lag_out_valid),
-    .product  (lag_product)
-  );
-
-  chg_error_mult #(
-    .CFG(CFG)
-  ) u_skew_mult (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .in_valid (pass2_mult),
-    .a        (norm_p_q),
-    .b        (s_q),
-    .out_valid(skew_out_valid),
-    .product  (skew_product)
-  );
-
-  chg_error_mult #(
-    .CFG(CFG)
-  ) u_neighbor_mult (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .in_valid (pass2_mult),
-    .a        (norm_pair_q),
-    .b        (norm_result[NORM_H]),
-    .out_valid(neighbor_out_valid),
-    .product  (neighbor_product)
-  );
-
-  // ==========================================================================
-  // Qualifier
-  // ==========================================================================
 
   chg_error_qual #(
     .CFG      (CFG),
@@ -549,42 +520,97 @@ module chg_error #(
     .sum_t    (sum_t),
     .raw_t    (raw_t)
   ) u_qual (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .low_power    (qual.low_power),
-    .degen_shift  (qual.degen_shift),
-    .coh_shift    (qual.coh_shift),
-    .mean_shift   (qual.mean_shift),
-    .bfreeze_shift(qual.bfreeze_shift),
-    .clip_limit   (qual.clip_limit),
-    .block_log2   (block_log2),
-    .enabled      (snap.info.enabled),
-    .aborted      (snap.aborted),
-    .clip_count   (snap.clip_count),
-    .at_spread    (at_spread),
-    .at_sums      (at_sums),
-    .at_level     (at_level),
-    .at_coherent  (at_coherent),
-    .at_product   (at_product),
-    .at_d         (at_d),
-    .at_join      (at_join),
-    .at_floor     (at_floor),
-    .at_verdict   (at_verdict),
-    .p_value      (p_value),
-    .sum_power    (sum_power),
-    .sum_lag      (sum_lag),
-    .sum_pw       (sum_pw),
-    .sum_lg       (sum_lg),
-    .alt_found    (alt_found),
-    .alt_top      (alt_top),
-    .raw_max      (raw_max),
-    .raw_min      (raw_min),
-    .p_product    (p_product),
-    .lag_product  (lag_product),
-    .p_positive   (p_positive_q),
-    .p_top        (p_top_q),
-    .verdict      (verdict)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .low_power  (qual.low_power),
+    .degen_shift(qual.degen_shift),
+    .coh_shift  (qual.coh_shift),
+    .mean_shift (qual.mean_shift),
+    .clip_limit (qual.clip_limit),
+    .block_log2 (block_log2),
+    .enabled    (snap.info.enabled),
+    .aborted    (snap.aborted),
+    .clip_count (snap.clip_count),
+    .at_spread  (at_spread),
+    .at_sums    (at_sums),
+    .at_level   (at_level),
+    .at_coherent(at_coherent),
+    .at_verdict (at_verdict),
+    .p_value    (p_value),
+    .sum_power  (sum_power),
+    .sum_lag    (sum_lag),
+    .sum_pw     (sum_pw),
+    .sum_lg     (sum_lg),
+    .alt_found  (alt_found),
+    .alt_top    (alt_top),
+    .raw_max    (raw_max),
+    .raw_min    (raw_min),
+    .b_freeze   (b_freeze),
+    .s_freeze   (s_freeze),
+    .b_alt_hold (b_alt_hold),
+    .shift_g    (shift_g),
+    .shift_s    (shift_s),
+    .shift_b    (shift_b),
+    .p_positive (p_positive_q),
+    .p_top      (p_top_q),
+    .verdict    (verdict)
   );
+
+  // ==========================================================================
+  // Pass 2 multipliers
+  // ==========================================================================
+
+  // R0*s, R1*h and the three terms of e_b, one lane per step
+  localparam int MULTS = 5;
+  localparam int MULT_SKEW = 0;
+  localparam int MULT_NEIGHBOR = 1;
+  localparam int MULT_POWER = 2;
+  localparam int MULT_PAIR = 3;
+  localparam int MULT_FAR = 4;
+
+  logic signed [       EW-1:0] e_g_q;
+  logic signed [       EW-1:0] s_q;
+  logic signed [       EW-1:0] u_q;
+  logic signed [       EW-1:0] v_q;
+  logic signed [       WW-1:0] weight   [MULTS];
+  logic signed [       EW-1:0] operand  [MULTS];
+  logic                        out_valid[MULTS];
+  logic signed [PRODUCT_W-1:0] product  [MULTS];
+
+  // e_g, s, u and v wait a step for h
+  always_ff @(posedge clk) begin
+    e_g_q <= norm_result[NORM_G];
+    s_q   <= norm_result[NORM_S];
+    u_q   <= norm_result[NORM_U];
+    v_q   <= norm_result[NORM_V];
+  end
+
+  assign weight[MULT_SKEW]      = WW'(r0);
+  assign operand[MULT_SKEW]     = s_q;
+  assign weight[MULT_NEIGHBOR]  = WW'(r1);
+  assign operand[MULT_NEIGHBOR] = norm_result[NORM_H];
+  assign weight[MULT_POWER]     = w_bp;
+  assign operand[MULT_POWER]    = e_g_q;
+  assign weight[MULT_PAIR]      = w_b1;
+  assign operand[MULT_PAIR]     = u_q;
+  assign weight[MULT_FAR]       = w_bd;
+  assign operand[MULT_FAR]      = v_q;
+
+  for (genvar index = 0; index < MULTS; index++) begin : g_mult
+    chg_error_mult #(
+      .A_W    (WW),
+      .B_W    (EW),
+      .LATENCY(2)
+    ) u_mult (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (pass2_mult),
+      .a        (weight[index]),
+      .b        (operand[index]),
+      .out_valid(out_valid[index]),
+      .product  (product[index])
+    );
+  end
 
   // ==========================================================================
   // Pass 2 errors
@@ -605,51 +631,69 @@ module chg_error #(
     end
   end
 
-  // e_s = nP*s - (nR*h >>> 1) and e_b = nP*a - nL*e_g, truncated by EF
-  localparam int ERRORS = 2;
-  localparam int ERROR_S = 0;
-  localparam int ERROR_B = 1;
+  // e_s = R0*s - (R1*h >>> 1), truncated by EF. The difference is split at
+  // EF, where it is also truncated. The high part less the borrow of the low
+  // part is the floor of the quotient, and a negative quotient with nonzero
+  // low bits is rounded up toward zero.
+  logic signed [PRODUCT_W-1:0] skew_minuend;
+  logic signed [PRODUCT_W-1:0] skew_subtrahend;
+  logic        [         EF:0] skew_low_q;
+  logic signed [  TRUNC_W-1:0] skew_high_q;
+  logic signed [  TRUNC_W-1:0] skew_floor_q;
+  logic                        skew_sticky_q;
+  logic                        skew_round;
+  logic signed [       EW-1:0] e_s_value;
 
-  logic signed [PRODUCT_W-1:0] error_minuend   [ERRORS];
-  logic signed [PRODUCT_W-1:0] error_subtrahend[ERRORS];
-  logic        [         EF:0] error_low_q     [ERRORS];
-  logic signed [  TRUNC_W-1:0] error_high_q    [ERRORS];
-  logic signed [  TRUNC_W-1:0] floor_q         [ERRORS];
-  logic                        sticky_q        [ERRORS];
-  logic                        round_up        [ERRORS];
-  logic signed [       EW-1:0] error_value     [ERRORS];
+  assign skew_minuend    = product[MULT_SKEW];
+  assign skew_subtrahend = product[MULT_NEIGHBOR] >>> 1;
 
-  assign error_minuend[ERROR_S]    = skew_product;
-  assign error_subtrahend[ERROR_S] = neighbor_product >>> 1;
-  assign error_minuend[ERROR_B]    = p_product;
-  assign error_subtrahend[ERROR_B] = lag_product;
-
-  // The difference is split at EF, where it is also truncated. The high part
-  // less the borrow of the low part is the floor of the quotient, and a
-  // negative quotient with nonzero low bits is rounded up toward zero.
   always_ff @(posedge clk) begin
-    for (int index = 0; index < ERRORS; index++) begin
-      error_low_q[index] <= {1'b0, error_minuend[index][EF-1:0]}
-          - {1'b0, error_subtrahend[index][EF-1:0]};
-      error_high_q[index] <= TRUNC_W'(error_minuend[index] >>> EF)
-          - TRUNC_W'(error_subtrahend[index] >>> EF);
-      floor_q[index] <= error_high_q[index] - TRUNC_W'(error_low_q[index][EF]);
-      sticky_q[index] <= |error_low_q[index][EF-1:0];
-    end
+    skew_low_q    <= {1'b0, skew_minuend[EF-1:0]} - {1'b0, skew_subtrahend[EF-1:0]};
+    skew_high_q   <= TRUNC_W'(skew_minuend >>> EF) - TRUNC_W'(skew_subtrahend >>> EF);
+    skew_floor_q  <= skew_high_q - TRUNC_W'(skew_low_q[EF]);
+    skew_sticky_q <= |skew_low_q[EF-1:0];
   end
 
   // Saturation is decided on the floor, so it runs beside the rounding. A
   // floor of -E_LIMIT - 1 rounds up at most to -E_LIMIT, the saturated value.
   always_comb begin
-    for (int index = 0; index < ERRORS; index++) begin
-      round_up[index] = floor_q[index][TRUNC_W-1] && sticky_q[index];
-      if (floor_q[index] > E_LIMIT) begin
-        error_value[index] = EW'(E_LIMIT);
-      end else if (floor_q[index] < -E_LIMIT) begin
-        error_value[index] = EW'(-E_LIMIT);
-      end else begin
-        error_value[index] = EW'(floor_q[index]) + EW'(round_up[index]);
-      end
+    skew_round = skew_floor_q[TRUNC_W-1] && skew_sticky_q;
+    if (skew_floor_q > E_LIMIT) begin
+      e_s_value = EW'(E_LIMIT);
+    end else if (skew_floor_q < -E_LIMIT) begin
+      e_s_value = EW'(-E_LIMIT);
+    end else begin
+      e_s_value = EW'(skew_floor_q) + EW'(skew_round);
+    end
+  end
+
+  // e_b: each term truncated toward zero on its own, as a floor and a
+  // round-up bit, then the three added and saturated to GW bits
+  localparam int TERMS = 3;
+
+  logic signed [    TERM_W-1:0] term_floor_q[TERMS];
+  logic        [     TERMS-1:0] term_round_q;
+  logic signed [GRAD_SUM_W-1:0] grad_sum_q;
+  logic signed [        GW-1:0] e_b_value;
+
+  always_ff @(posedge clk) begin
+    for (int index = 0; index < TERMS; index++) begin
+      term_floor_q[index] <= TERM_W'(product[MULT_POWER+index] >>> EF);
+      term_round_q[index] <= product[MULT_POWER+index][PRODUCT_W-1]
+          && |product[MULT_POWER+index][EF-1:0];
+    end
+    grad_sum_q <= GRAD_SUM_W'(term_floor_q[0]) + GRAD_SUM_W'(term_floor_q[1])
+        + GRAD_SUM_W'(term_floor_q[2]) + GRAD_SUM_W'(term_round_q[0])
+        + GRAD_SUM_W'(term_round_q[1]) + GRAD_SUM_W'(term_round_q[2]);
+  end
+
+  always_comb begin
+    if (grad_sum_q > G_LIMIT) begin
+      e_b_value = GW'(G_LIMIT);
+    end else if (grad_sum_q < -G_LIMIT) begin
+      e_b_value = GW'(-G_LIMIT);
+    end else begin
+      e_b_value = GW'(grad_sum_q);
     end
   end
 
@@ -665,8 +709,8 @@ module chg_error #(
         err_q.lane <= stage_tag[ERR_STAGE-1].lane;
         err_q.e_k  <= e_k_delay[ERR_STAGE-1];
         err_q.e_g  <= e_g_delay[ERR_STAGE-1];
-        err_q.e_s  <= error_value[ERROR_S];
-        err_q.e_b  <= error_value[ERROR_B];
+        err_q.e_s  <= e_s_value;
+        err_q.e_b  <= e_b_value;
       end
     end
   end
@@ -686,6 +730,16 @@ module chg_error #(
 
   if (LANES != (1 << LB)) begin : g_lanes_check
     $error("chg_error: LANES must be a power of two");
+  end
+
+  // pass 2 must start after the pass 1 normalizers and end clear of the
+  // adaptation engine's hold pass
+  localparam int LAST_ERROR_STEP = PASS2_STEP + LANES - 1 + ERR_STAGE;
+  localparam int HOLD_MARGIN = LANES + 10;
+
+  if (PASS2_STEP + F7 <= NORMED_STEP || LAST_ERROR_STEP > LAST_STEP - HOLD_MARGIN)
+  begin : g_schedule_check
+    $error("chg_error: pass 2 does not fit the sequence");
   end
 
   // sequence bookkeeping
@@ -744,6 +798,15 @@ module chg_error #(
       start |-> int'(block_log2) inside {[chg_pkg::BLOCK_LOG2_MIN : LOG2_MAX]})
   else $error("chg_error: snapshot block length out of range");
 
+  a_far_lag :
+  assert property (@(posedge clk) disable iff (check_off) start |-> int'(snap.far_lag) inside {
+      [chg_pkg::FAR_LAG_MIN : chg_pkg::FAR_LAG_MAX]})
+  else $error("chg_error: snapshot far lag out of range");
+
+  a_figures_done :
+  assert property (@(posedge clk) disable iff (check_off) figures_done == at_verdict)
+  else $error("chg_error: figures out of step with the verdict");
+
   a_verdict_once :
   assert property (@(posedge clk) disable iff (check_off) verdict.valid |-> busy && !verdict_seen
       && err_count == '0)
@@ -756,7 +819,7 @@ module chg_error #(
 
   a_err_early :
   assert property (@(posedge clk) disable iff (check_off) err_q.valid |-> step_q <= STEP_W'(
-      LAST_STEP - 8
+      LAST_STEP - HOLD_MARGIN
   ))
   else $error("chg_error: error too late for the adaptation engine");
 
@@ -766,9 +829,8 @@ module chg_error #(
   else $error("chg_error: sequence ended without a verdict and LANES errors");
 
   a_shared_slots :
-  assert property (@(posedge clk) disable iff (check_off)
-      !(at_figures && pass2_f6) && !((at_mult || at_square) && pass2_mult))
-  else $error("chg_error: pass 1 and pass 2 meet on a shared normalizer or multiplier");
+  assert property (@(posedge clk) disable iff (check_off) !(at_figures && pass2_f6))
+  else $error("chg_error: pass 1 and pass 2 meet on a shared normalizer");
 
   localparam int F8 = F7 + 1;
   localparam int PRODUCT_STAGE = MULT_IN + 2;
@@ -781,54 +843,54 @@ module chg_error #(
   assign pass2_norm    = stage_tag[NORM_OUT].valid && stage_tag[NORM_OUT].pass2;
   assign pass2_product = stage_tag[PRODUCT_STAGE].valid && stage_tag[PRODUCT_STAGE].pass2;
 
-  for (genvar index = 0; index < NORM_H; index++) begin : g_norm_check
-    a_norm_valid :
-    assert property (@(posedge clk) disable iff (check_off) norm_out_valid[index]
-        == (at_normed || pass2_norm))
-    else $error("chg_error: normalizer out of step with the schedule");
+  // split input sums against a single adder, two steps on
+  for (genvar index = 0; index < NORMS; index++) begin : g_norm_check
+    norm_value_t sum;
+    norm_value_t sum_q;
+    norm_value_t sum_qq;
 
-    norm_value_t difference;
-    norm_value_t difference_q;
-    norm_value_t difference_qq;
-
-    assign difference = norm_minuend[index] - norm_subtrahend[index];
+    assign sum = norm_first[index] + norm_second[index] - norm_less[index];
 
     // The second simulator mishandles $past inside a generate loop, so the
     // check keeps its own two-stage copy.
     always_ff @(posedge clk) begin
-      difference_q  <= difference;
-      difference_qq <= difference_q;
+      sum_q  <= sum;
+      sum_qq <= sum_q;
     end
 
-    a_norm_input :
-    assert property (@(posedge clk) disable iff (check_off) pass2_f7 |-> norm_value[index] == difference_qq)
-    else $error("chg_error: split difference of a normalizer input is wrong");
+    if (index == NORM_H) begin : g_late
+      a_norm_valid :
+      assert property (@(posedge clk) disable iff (check_off) norm_out_valid[index] == pass2_mult)
+      else $error("chg_error: h normalizer out of step with the schedule");
+
+      a_norm_input :
+      assert property (@(posedge clk) disable iff (check_off) pass2_f8 |-> norm_value[index] == sum_qq)
+      else $error("chg_error: split sum of the h input is wrong");
+    end else begin : g_early
+      a_norm_valid :
+      assert property (@(posedge clk) disable iff (check_off) norm_out_valid[index]
+          == (at_normed || pass2_norm))
+      else $error("chg_error: normalizer out of step with the schedule");
+
+      a_norm_input :
+      assert property (@(posedge clk) disable iff (check_off) pass2_f7 |-> norm_value[index] == sum_qq)
+      else $error("chg_error: split sum of a normalizer input is wrong");
+    end
   end
 
-  a_neighbor_valid :
-  assert property (@(posedge clk) disable iff (check_off) norm_out_valid[NORM_H] == pass2_mult)
-  else $error("chg_error: h normalizer out of step with the schedule");
-
-  norm_value_t neighbor_difference;
-
-  assign neighbor_difference = norm_minuend[NORM_H] - norm_subtrahend[NORM_H];
-
-  a_neighbor_input :
-  assert property (@(posedge clk) disable iff (check_off) pass2_f8 |-> norm_value[NORM_H] == $past(
-      neighbor_difference, 2
-  ))
-  else $error("chg_error: split difference of the h input is wrong");
-
-  // lanes behind the neighbor powers
+  // lanes behind the neighbor values
   logic [LB-1:0] back1_lane;
   logic [LB-1:0] back2_lane;
+  logic [LB-1:0] back3_lane;
   logic          first_seen;
   logic          ahead_lane_ok;
+  logic [LB-1:0] behind_lane;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       back1_lane <= '0;
       back2_lane <= '0;
+      back3_lane <= '0;
       first_seen <= 1'b0;
     end else begin
       if (start) begin
@@ -839,17 +901,25 @@ module chg_error #(
       if (stage_tag[F5].valid) begin
         back1_lane <= stage_tag[F5].lane;
         back2_lane <= back1_lane;
+        back3_lane <= back2_lane;
       end
     end
   end
 
   assign ahead_lane_ok = (stage_tag[F6].lane == LB'(LANES - 1)) ? first_seen
       : stage_tag[F5].valid && stage_tag[F5].pass2 && stage_tag[F5].lane == stage_tag[F6].lane + 1'b1;
+  assign behind_lane = lag_three ? back3_lane : back2_lane;
 
   a_neighbor_lanes :
   assert property (@(posedge clk) disable iff (check_off) pass2_f6 |-> ahead_lane_ok
       && back2_lane == stage_tag[F6].lane - 1'b1)
   else $error("chg_error: h formed from the wrong lanes");
+
+  a_far_partner :
+  assert property (@(posedge clk) disable iff (check_off) stage_tag[F5].valid
+      && stage_tag[F5].pass2 |-> behind_lane == stage_tag[F5].lane - (lag_three ? LB'(3) : LB'(2))
+      && back1_lane == stage_tag[F5].lane - 1'b1)
+  else $error("chg_error: v or u formed from the wrong lanes");
 
   if (LANES == 2) begin : g_two_lanes
     a_neighbor_zero :
@@ -858,48 +928,60 @@ module chg_error #(
     else $error("chg_error: h nonzero with two lanes");
   end
 
-  a_mult_valid :
-  assert property (@(posedge clk) disable iff (check_off) p_out_valid == (at_product
-      || at_d || pass2_product) && lag_out_valid == (at_product
-      || pass2_product) && skew_out_valid == pass2_product
-      && neighbor_out_valid == pass2_product)
-  else $error("chg_error: multiplier out of step with the schedule");
+  for (genvar index = 0; index < MULTS; index++) begin : g_mult_check
+    a_mult_valid :
+    assert property (@(posedge clk) disable iff (check_off) out_valid[index] == pass2_product)
+    else $error("chg_error: multiplier out of step with the schedule");
+  end
 
-  // sat(trunc(value, EF)) written out
-  function automatic logic signed [EW-1:0] toward_zero(logic signed [DIFF_W:0] value);
+  // e_s and e_b written as in the specification, against the split forms
+  function automatic logic signed [DIFF_W:0] toward_zero(logic signed [DIFF_W:0] value, int shift);
     logic signed [DIFF_W:0] magnitude;
     logic signed [DIFF_W:0] quotient;
     magnitude = (value < 0) ? -value : value;
-    quotient  = magnitude >>> EF;
-    quotient  = (value < 0) ? -quotient : quotient;
-    if (quotient > (DIFF_W + 1)'(E_LIMIT)) begin
-      return EW'(E_LIMIT);
-    end else if (quotient < -(DIFF_W + 1)'(E_LIMIT)) begin
-      return EW'(-E_LIMIT);
-    end
-    return EW'(quotient);
+    quotient  = magnitude >>> shift;
+    return (value < 0) ? -quotient : quotient;
   endfunction
 
-  for (genvar index = 0; index < ERRORS; index++) begin : g_error_check
-    logic signed [DIFF_W:0] difference;
-    logic signed [DIFF_W:0] difference_q;
-    logic signed [DIFF_W:0] difference_qq;
-
-    assign difference = (DIFF_W + 1)'(error_minuend[index])
-        - (DIFF_W + 1)'(error_subtrahend[index]);
-
-    // registered copy in place of $past, as for the normalizer inputs
-    always_ff @(posedge clk) begin
-      difference_q  <= difference;
-      difference_qq <= difference_q;
+  function automatic logic signed [DIFF_W:0] limit_to(logic signed [DIFF_W:0] value, int bits);
+    logic signed [DIFF_W:0] limit;
+    limit = ((DIFF_W + 1)'(1) <<< (bits - 1)) - 1'b1;
+    if (value > limit) begin
+      return limit;
+    end else if (value < -limit) begin
+      return -limit;
     end
+    return value;
+  endfunction
 
-    a_error_value :
-    assert property (@(posedge clk) disable iff (check_off) pass2_err |-> error_value[index]
-        == toward_zero(difference_qq))
-    else $error("chg_error: split truncation of an error is wrong");
+  logic signed [DIFF_W:0] skew_check;
+  logic signed [DIFF_W:0] grad_check;
+  logic signed [DIFF_W:0] skew_check_q;
+  logic signed [DIFF_W:0] skew_check_qq;
+  logic signed [DIFF_W:0] grad_check_q;
+  logic signed [DIFF_W:0] grad_check_qq;
+
+  always_comb begin
+    skew_check = limit_to(toward_zero((DIFF_W + 1)'(product[MULT_SKEW])
+        - ((DIFF_W + 1)'(product[MULT_NEIGHBOR]) >>> 1), EF), EW);
+    grad_check = '0;
+    for (int index = 0; index < TERMS; index++) begin
+      grad_check += toward_zero((DIFF_W + 1)'(product[MULT_POWER+index]), EF);
+    end
+    grad_check = limit_to(grad_check, GW);
   end
 
+  always_ff @(posedge clk) begin
+    skew_check_q  <= skew_check;
+    skew_check_qq <= skew_check_q;
+    grad_check_q  <= grad_check;
+    grad_check_qq <= grad_check_q;
+  end
+
+  a_error_value :
+  assert property (@(posedge clk) disable iff (check_off) pass2_err |-> (DIFF_W + 1)'(e_s_value)
+      == skew_check_qq && (DIFF_W + 1)'(e_b_value) == grad_check_qq)
+  else $error("chg_error: split truncation of an error is wrong");
 `endif
 
 endmodule
