@@ -15,6 +15,7 @@ module chg_error_tb #(
     input  int     width,
     input  int     coef_w,
     input  int     block_log2,
+    input  int     far_lag,
     input  int     enabled,
     input  int     aborted,
     input  int     clip_count,
@@ -23,19 +24,24 @@ module chg_error_tb #(
     input  longint pair[16],
     input  longint lag[16],
     input  longint alt[16],
-    input  longint cross_minus,
-    input  longint cross_plus,
+    input  longint far[16],
+    input  longint near_sum,
+    input  longint wide_sum,
     input  int     k_active[16],
     input  int     low_power,
     input  int     degen_shift,
     input  int     coh_shift,
     input  int     mean_shift,
-    input  int     bfreeze_shift,
     input  int     clip_limit,
+    input  int     b_det_shift,
+    input  int     b_sens_shift,
+    input  int     s_sens_shift,
+    input  int     alt_shift,
     output int     e_k[16],
     output int     e_g[16],
     output int     e_s[16],
     output int     e_b[16],
+    output int     shift[4],
     output longint metric
   );
 
@@ -50,7 +56,7 @@ module chg_error_tb #(
   localparam int MAX_LANES = 16;
   localparam int MAX_WORDS = 256;
   localparam int SNAPSHOTS = 500;
-  localparam int RESET_AT  = 13;
+  localparam int RESET_AT  = 23;
   localparam int SHOW_MAX  = 20;
 
   localparam longint SAMPLE_MAX = (longint'(1) << (W - 1)) - 1;
@@ -66,6 +72,8 @@ module chg_error_tb #(
     KIND_TINY,
     KIND_HUGE,
     KIND_SPARSE,
+    KIND_WHITE,
+    KIND_LOW_BAND,
     KIND_COUNT
   } kind_t;
 
@@ -115,8 +123,9 @@ module chg_error_tb #(
   longint pair_sum[MAX_LANES];
   longint lag_sum[MAX_LANES];
   longint alt_sum[MAX_LANES];
-  longint cross_minus;
-  longint cross_plus;
+  longint far_sum[MAX_LANES];
+  longint near_total;
+  longint wide_total;
   int     k_active[MAX_LANES];
 
   int     expect_verdict;
@@ -124,6 +133,7 @@ module chg_error_tb #(
   int     expect_e_g[MAX_LANES];
   int     expect_e_s[MAX_LANES];
   int     expect_e_b[MAX_LANES];
+  int     expect_shift[NUM_FIELDS];
   longint expect_metric;
 
   // sequence tracking, snap_cycle is -1 when no sequence is expected
@@ -137,8 +147,8 @@ module chg_error_tb #(
   int     mismatches;
   int     sequences;
   int     qualified_seen;
-  int     b_freeze_seen;
-  int     d_negative_seen;
+  int     flag_seen[3][2];
+  int     lag_seen[2];
   int     saturated_seen;
   int     reason_seen[NUM_REASONS];
   int     power_log2_min;
@@ -177,7 +187,11 @@ module chg_error_tb #(
       compare("qualified", verdict.qualified, expect_verdict[6]);
       compare("reasons", verdict.reasons, expect_verdict[5:0]);
       compare("b_freeze", verdict.b_freeze, expect_verdict[7]);
-      compare("d_negative", verdict.d_negative, expect_verdict[8]);
+      compare("s_freeze", verdict.s_freeze, expect_verdict[8]);
+      compare("b_alt_hold", verdict.b_alt_hold, expect_verdict[12]);
+      compare("shift_g", verdict.shift_g, expect_shift[FIELD_G]);
+      compare("shift_s", verdict.shift_s, expect_shift[FIELD_S]);
+      compare("shift_b", verdict.shift_b, expect_shift[FIELD_B]);
       verdict_offset = cycle - snap_cycle;
       verdicts_seen++;
     end
@@ -237,30 +251,31 @@ module chg_error_tb #(
 
   // Fills words 0..words of samples, word `words` being the word after the
   // window.
-  function automatic void make_samples(kind_t kind, int pattern, int words);
-    real amplitude = kind == KIND_NOISE ? 2.0 ** (real'($urandom_range(3, W - 2)) + uniform())
-                                        : 2.0 ** (real'($urandom_range(W - 1)) + uniform());
-    real pole      = 1.9 * uniform() - 0.95;
+  function automatic void make_samples(kind_t kind, int pattern, int words, bit clean);
+    bit  noisy     = kind inside {KIND_NOISE, KIND_WHITE, KIND_LOW_BAND};
+    real amplitude = noisy ? 2.0 ** (real'($urandom_range(3, W - 2)) + uniform())
+                           : 2.0 ** (real'($urandom_range(W - 1)) + uniform());
+    real pole      = kind == KIND_WHITE ? 0.0 : kind == KIND_LOW_BAND ? 0.97 : 1.9 * uniform() - 0.95;
     real frequency = uniform() * 0.5;
     real phase     = 6.283185307 * uniform();
-    real noise     = uniform() < 0.5 ? 0.0 : amplitude * uniform() * 0.2;
+    real noise     = (clean || uniform() < 0.5) ? 0.0 : amplitude * uniform() * 0.2;
     real gain[MAX_LANES];
     real offset[MAX_LANES];
     real state     = 0.0;
     int  level     = $urandom_range(2) == 0 ? int'(SAMPLE_MIN) : int'(SAMPLE_MAX);
 
     for (int m = 0; m < L; m++) begin
-      gain[m]   = 1.0 + 0.1 * (uniform() - 0.5);
-      offset[m] = uniform() < 0.5 ? 0.0 : 8.0 * (uniform() - 0.5);
+      gain[m]   = clean ? 1.0 : 1.0 + 0.1 * (uniform() - 0.5);
+      offset[m] = (clean || uniform() < 0.5) ? 0.0 : 8.0 * (uniform() - 0.5);
     end
-    if ($urandom_range(3) == 0)
+    if (!clean && $urandom_range(3) == 0)
       frequency = real'($urandom_range(L)) / real'(2 * L);
 
     for (int k = 0; k <= words; k++) begin
       for (int m = 0; m < L; m++) begin
         real instant = real'(k * L + m);
         case (kind)
-          KIND_NOISE: begin
+          KIND_NOISE, KIND_WHITE, KIND_LOW_BAND: begin
             state = pole * state + amplitude * gauss();
             samples[k][m] = clip(state * gain[m] + offset[m]);
           end
@@ -297,9 +312,16 @@ module chg_error_tb #(
         samples[4 * hit][$urandom_range(L - 1)] = $urandom_range(1) == 0 ? 1 : -1;
   endfunction
 
+  // Sample at lane position p of word k; positions at or past L are lanes
+  // of word k + 1.
+  function automatic longint at(int k, int p);
+    return p < L ? longint'(samples[k][p]) : longint'(samples[k + 1][p - L]);
+  endfunction
+
   // Sums of a window of 2^n words made of 2^period_log2 words repeated, so a
-  // short sequence stands for a long window with consistent sums.
-  function automatic void make_sums(int n, int period_log2);
+  // short sequence stands for a long window with consistent sums. d is the
+  // far lag.
+  function automatic void make_sums(int n, int period_log2, int d);
     int words = 1 << period_log2;
     int scale = n - period_log2;
 
@@ -309,24 +331,27 @@ module chg_error_tb #(
       pair_sum[m]  = 0;
       lag_sum[m]   = 0;
       alt_sum[m]   = 0;
+      far_sum[m]   = 0;
     end
-    cross_minus = 0;
-    cross_plus  = 0;
+    near_total = 0;
+    wide_total = 0;
 
     for (int k = 0; k < words; k++) begin
       for (int m = 0; m < L; m++) begin
-        longint y     = samples[k][m];
-        longint right = m < L - 1 ? samples[k][m + 1] : samples[k + 1][0];
+        longint y = samples[k][m];
         mean_sum[m]  += y;
         power_sum[m] += y * y;
-        pair_sum[m]  += y * right;
-        lag_sum[m]   += y * longint'(samples[k + 1][m]);
+        pair_sum[m]  += y * at(k, m + 1);
+        lag_sum[m]   += y * at(k, m + L);
         alt_sum[m]   += k % 2 == 0 ? y : -y;
+        far_sum[m]   += y * at(k, m + d);
+        near_total   += y * at(k, m + d - 1);
+        if (L > 2)
+          wide_total += y * at(k, m + d + 1);
       end
-      for (int m = 0; m < L - 1; m++) begin
-        cross_minus += longint'(samples[k][m + 1]) * longint'(samples[k + 1][m]);
-        cross_plus  += longint'(samples[k][m]) * longint'(samples[k + 1][m + 1]);
-      end
+      // lane 1's lag-3 partner is out of reach, so lane 0 counts twice
+      if (L == 2)
+        wide_total += 2 * longint'(samples[k][0]) * at(k, 3);
     end
 
     for (int m = 0; m < L; m++) begin
@@ -335,9 +360,10 @@ module chg_error_tb #(
       pair_sum[m]  = pair_sum[m] <<< scale;
       lag_sum[m]   = lag_sum[m] <<< scale;
       alt_sum[m]   = alt_sum[m] <<< scale;
+      far_sum[m]   = far_sum[m] <<< scale;
     end
-    cross_minus = cross_minus <<< scale;
-    cross_plus  = cross_plus <<< scale;
+    near_total = near_total <<< scale;
+    wide_total = wide_total <<< scale;
   endfunction
 
   // ==========================================================================
@@ -347,17 +373,23 @@ module chg_error_tb #(
   function automatic qual_cfg_t random_qual();
     qual_cfg_t setting = QUAL_RESET;
     if ($urandom_range(9) < 3) begin
-      setting.low_power     = 6'($urandom);
-      setting.degen_shift   = 5'($urandom);
-      setting.coh_shift     = 5'($urandom);
-      setting.mean_shift    = 5'($urandom);
-      setting.bfreeze_shift = 5'($urandom);
+      setting.low_power    = 6'($urandom);
+      setting.degen_shift  = 5'($urandom);
+      setting.coh_shift    = 5'($urandom);
+      setting.mean_shift   = 5'($urandom);
+      setting.b_det_shift  = 5'($urandom);
+      setting.b_sens_shift = 5'($urandom);
+      setting.s_sens_shift = 5'($urandom);
+      setting.alt_shift    = 5'($urandom);
     end else if ($urandom_range(1) == 0) begin
-      setting.low_power     = 6'(int'($urandom_range(12)) - 4);
-      setting.degen_shift   = 5'($urandom_range(2, 10));
-      setting.coh_shift     = 5'($urandom_range(8));
-      setting.mean_shift    = 5'($urandom_range(6));
-      setting.bfreeze_shift = 5'($urandom_range(12));
+      setting.low_power    = 6'(int'($urandom_range(12)) - 4);
+      setting.degen_shift  = 5'($urandom_range(2, 10));
+      setting.coh_shift    = 5'($urandom_range(8));
+      setting.mean_shift   = 5'($urandom_range(6));
+      setting.b_det_shift  = 5'($urandom_range(4, 14));
+      setting.b_sens_shift = 5'($urandom_range(4, 14));
+      setting.s_sens_shift = 5'($urandom_range(4, 14));
+      setting.alt_shift    = 5'($urandom_range(4, 14));
     end
     setting.clip_limit   = $urandom_range(3) == 0 ? COUNT_W'($urandom) : COUNT_W'($urandom_range(64));
     setting.revert_count = 4'($urandom);
@@ -375,14 +407,16 @@ module chg_error_tb #(
     int    clip_count;
     int    enabled     = $urandom_range(19) != 0;
     int    aborted     = $urandom_range(19) == 0;
+    int    d           = L > 2 ? $urandom_range(FAR_LAG_MIN, FAR_LAG_MAX) : FAR_LAG_MIN;
+    bit    clean        = 1'b0;
 
-    if (kind == KIND_NOISE && $urandom_range(2) == 0)
+    if (kind inside {KIND_NOISE, KIND_WHITE, KIND_LOW_BAND} && $urandom_range(2) == 0)
       n = BLOCK_LOG2_MIN;
     if (kind == KIND_FULL_SCALE || kind == KIND_HUGE)
       n = $urandom_range(1) == 0 ? BLOCK_LOG2_MAX : n;
     if (kind == KIND_TINY)
       n = $urandom_range(1) == 0 ? BLOCK_LOG2_MAX : n;
-    period_log2 = kind == KIND_NOISE ? 8 : $urandom_range(1, 8);
+    period_log2 = kind inside {KIND_NOISE, KIND_WHITE, KIND_LOW_BAND} ? 8 : $urandom_range(1, 8);
     if (kind == KIND_SPARSE) begin
       n           = BLOCK_LOG2_MIN;
       period_log2 = BLOCK_LOG2_MIN;
@@ -404,14 +438,24 @@ module chg_error_tb #(
         n           = BLOCK_LOG2_MIN;
         period_log2 = BLOCK_LOG2_MIN;
       end
+      // freezes on and off: white noise and single tones freeze B, a low
+      // band freezes S and keeps B, and d = 3 always holds the B pattern
+      11, 12, 13, 14, 15, 16: begin
+        kind        = index < 13 ? KIND_WHITE : index < 15 ? KIND_LOW_BAND : KIND_TONE;
+        d           = L > 2 && index % 2 == 0 ? FAR_LAG_MAX : FAR_LAG_MIN;
+        clean        = kind == KIND_TONE;
+        enabled     = 1;
+        aborted     = 0;
+        period_log2 = 8;
+      end
       default: ;
     endcase
 
-    make_samples(kind, pattern, 1 << period_log2);
+    make_samples(kind, pattern, 1 << period_log2, clean);
     if (period_log2 < n)
       for (int m = 0; m < L; m++)
         samples[1 << period_log2][m] = samples[0][m];
-    make_sums(n, period_log2);
+    make_sums(n, period_log2, d);
 
     next_qual  = random_qual();
     case ($urandom_range(4))
@@ -434,23 +478,28 @@ module chg_error_tb #(
       next_snap.power[m] = power_w(CFG)'(power_sum[m]);
       next_snap.pair[m]  = pair_w(CFG)'(pair_sum[m]);
       next_snap.lag[m]   = pair_w(CFG)'(lag_sum[m]);
-      next_snap.alt[m]   = mean_w(CFG)'(alt_sum[m]);
+      next_snap.alt[m]     = mean_w(CFG)'(alt_sum[m]);
+      next_snap.far_sum[m] = pair_w(CFG)'(far_sum[m]);
     end
-    next_snap.near_sum        = cross_w(CFG)'(cross_minus);
-    next_snap.wide_sum        = cross_w(CFG)'(cross_plus);
+    next_snap.near_sum        = cross_w(CFG)'(near_total);
+    next_snap.wide_sum        = cross_w(CFG)'(wide_total);
+    next_snap.far_lag         = FAR_LAG_W'(d);
     next_snap.clip_count      = COUNT_W'(clip_count);
     next_snap.sat_count       = COUNT_W'($urandom_range(1 << (n < 24 ? n : 24)));
     next_snap.aborted         = aborted[0];
     next_snap.info.enabled    = enabled[0];
     next_snap.info.block_log2 = SHIFT_W'(n);
 
-    expect_verdict = chg_ref_error(L, W, C, n, enabled, aborted, clip_count,
-                                   mean_sum, power_sum, pair_sum, lag_sum, alt_sum,
-                                   cross_minus, cross_plus, k_active,
+    expect_verdict = chg_ref_error(L, W, C, n, d, enabled, aborted, clip_count,
+                                   mean_sum, power_sum, pair_sum, lag_sum, alt_sum, far_sum,
+                                   near_total, wide_total, k_active,
                                    int'(next_qual.low_power), int'(next_qual.degen_shift),
                                    int'(next_qual.coh_shift), int'(next_qual.mean_shift),
-                                   int'(next_qual.bfreeze_shift), int'(next_qual.clip_limit),
-                                   expect_e_k, expect_e_g, expect_e_s, expect_e_b, expect_metric);
+                                   int'(next_qual.clip_limit),
+                                   int'(next_qual.b_det_shift), int'(next_qual.b_sens_shift),
+                                   int'(next_qual.s_sens_shift), int'(next_qual.alt_shift),
+                                   expect_e_k, expect_e_g, expect_e_s, expect_e_b, expect_shift,
+                                   expect_metric);
   endfunction
 
   // lane-average power P of pass 1, from the sums
@@ -463,8 +512,9 @@ module chg_error_tb #(
     return total >>> $clog2(L);
   endfunction
 
-  function automatic void tally(int n);
+  function automatic void tally(int n, int d);
     int     limit = (1 << (err_w(CFG) - 1)) - 1;
+    int     grad_limit = (1 << (grad_w(CFG) - 1)) - 1;
     longint power = block_power(n);
     int     power_log2 = -1;
 
@@ -477,14 +527,18 @@ module chg_error_tb #(
     if (power_log2 > power_log2_max)
       power_log2_max = power_log2;
 
-    qualified_seen  += expect_verdict[6];
-    b_freeze_seen   += expect_verdict[7];
-    d_negative_seen += expect_verdict[8];
+    qualified_seen += expect_verdict[6];
+    if (power_log2 >= 0) begin
+      flag_seen[0][expect_verdict[7]]++;
+      flag_seen[1][expect_verdict[8]]++;
+      flag_seen[2][expect_verdict[12]]++;
+      lag_seen[d - FAR_LAG_MIN]++;
+    end
     for (int reason = 0; reason < NUM_REASONS; reason++)
       reason_seen[reason] += expect_verdict[reason];
     for (int m = 0; m < L; m++)
       if (expect_e_g[m] == limit || expect_e_g[m] == -limit || expect_e_k[m] == limit
-          || expect_e_k[m] == -limit || expect_e_b[m] == limit || expect_e_b[m] == -limit)
+          || expect_e_k[m] == -limit || expect_e_b[m] == grad_limit || expect_e_b[m] == -grad_limit)
         saturated_seen++;
   endfunction
 
@@ -523,7 +577,7 @@ module chg_error_tb #(
 
     for (int index = 0; index < SNAPSHOTS; index++) begin
       prepare(index, next_snap, next_active, next_qual);
-      tally(int'(next_snap.info.block_log2));
+      tally(int'(next_snap.info.block_log2), int'(next_snap.far_lag));
 
       // settings change ahead of the snapshot
       active = next_active;
@@ -554,8 +608,11 @@ module chg_error_tb #(
     end
     repeat (4) tick();
 
-    coverage = $sformatf("qualified %0d b_freeze %0d d_negative %0d saturated %0d reasons",
-                         qualified_seen, b_freeze_seen, d_negative_seen, saturated_seen);
+    coverage = $sformatf({"qualified %0d b_freeze %0d/%0d s_freeze %0d/%0d b_alt_hold %0d/%0d",
+                          " lag 2/3 %0d/%0d saturated %0d reasons"},
+                         qualified_seen, flag_seen[0][1], flag_seen[0][0], flag_seen[1][1],
+                         flag_seen[1][0], flag_seen[2][1], flag_seen[2][0], lag_seen[0],
+                         lag_seen[1], saturated_seen);
     foreach (reason_seen[reason])
       coverage = {coverage, $sformatf(" %0d", reason_seen[reason])};
     $display("coverage: %s", coverage);
@@ -567,6 +624,12 @@ module chg_error_tb #(
       $display("FAIL chg_error_tb seed %s: nothing compared", seed_name);
     else if (qualified_seen == 0)
       $display("FAIL chg_error_tb seed %s: no qualified block in %0d sequences", seed_name, sequences);
+    else if (flag_seen[0][0] == 0 || flag_seen[0][1] == 0 || flag_seen[1][0] == 0
+             || flag_seen[1][1] == 0 || flag_seen[2][0] == 0 || flag_seen[2][1] == 0)
+      $display("FAIL chg_error_tb seed %s: a freeze flag kept one value over %0d sequences",
+               seed_name, sequences);
+    else if (L > 2 && (lag_seen[0] == 0 || lag_seen[1] == 0))
+      $display("FAIL chg_error_tb seed %s: one far lag only over %0d sequences", seed_name, sequences);
     else if (mismatches != 0)
       $display("FAIL chg_error_tb seed %s: %0d of %0d comparisons failed over %0d sequences",
                seed_name, mismatches, compared, sequences);
