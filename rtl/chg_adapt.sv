@@ -32,28 +32,20 @@ module chg_adapt #(
   localparam int LANES = CFG.lanes;
   localparam int FIELDS = chg_pkg::NUM_FIELDS;
   localparam int COEF_W = CFG.coef_w;
-  localparam int ERR_W = chg_pkg::err_w(CFG);
   localparam int LANE_W = chg_pkg::lane_bits(CFG);
   localparam int Q_W = chg_pkg::Q_W;
-  localparam int RUN_W = chg_pkg::RUN_W;
+  localparam int SHIFT_W = chg_pkg::STEP_SHIFT_W;
   localparam int COUNT_W = 16;
   localparam int VALUE_W = COEF_W + 2;
-  localparam int POS_W = $clog2(ERR_W);
-  localparam int EXP_MAX = COEF_W - 2;
-  localparam int EXP_W = $clog2(EXP_MAX + 1);
-  localparam int RAW_EXP_W = ((Q_W > POS_W) ? Q_W : POS_W) + 2;
+  localparam int SIZE_W = COEF_W - 1;
   localparam int WR_DELAY = 5;  // err cycle to eng_wr cycle
   localparam int HOLD_DELAY = WR_DELAY + chg_pkg::hold_len(CFG);  // err cycle to last hold write
 
   localparam logic GEAR_ACQ = 1'b0;
   localparam logic GEAR_TRK = 1'b1;
-  localparam chg_pkg::gear_cfg_t GEAR_RESET = chg_pkg::gear_reset(CFG, 1'b0);
-  localparam logic [RUN_W:0] RUN_ONE = (RUN_W + 1)'(1);
 
-  typedef logic signed [ERR_W-1:0] error_t;
   typedef logic signed [COEF_W-1:0] coef_t;
   typedef logic signed [VALUE_W-1:0] value_t;
-  typedef logic signed [RAW_EXP_W-1:0] raw_exp_t;
   typedef logic signed [COEF_W:0] change_t;
 
   localparam logic [Q_W:0] Q_TOP = {1'b0, {Q_W{1'b1}}};
@@ -73,19 +65,28 @@ module chg_adapt #(
   // Verdict of the block in sequence
   // ==========================================================================
 
-  logic block_qualified;
-  logic block_b_freeze;
-  logic block_d_negative;
+  logic                              block_qualified;
+  logic                              block_b_freeze;
+  logic                              block_s_freeze;
+  logic                              block_alt_hold;
+  logic [FIELDS-1:0][SHIFT_W-1:0] block_shift;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      block_qualified  <= 1'b0;
-      block_b_freeze   <= 1'b0;
-      block_d_negative <= 1'b0;
+      block_qualified <= 1'b0;
+      block_b_freeze  <= 1'b0;
+      block_s_freeze  <= 1'b0;
+      block_alt_hold  <= 1'b0;
+      block_shift     <= '0;
     end else if (verdict.valid) begin
-      block_qualified  <= verdict.qualified;
-      block_b_freeze   <= verdict.b_freeze;
-      block_d_negative <= verdict.d_negative;
+      block_qualified                  <= verdict.qualified;
+      block_b_freeze                   <= verdict.b_freeze;
+      block_s_freeze                   <= verdict.s_freeze;
+      block_alt_hold                   <= verdict.b_alt_hold;
+      block_shift[chg_pkg::FIELD_K]    <= '0;
+      block_shift[chg_pkg::FIELD_G]    <= verdict.shift_g;
+      block_shift[chg_pkg::FIELD_S]    <= verdict.shift_s;
+      block_shift[chg_pkg::FIELD_B]    <= verdict.shift_b;
     end
   end
 
@@ -131,18 +132,13 @@ module chg_adapt #(
   end
 
   // ==========================================================================
-  // Direction and step rule
+  // Step rule and step size (stages 1 and 2)
   // ==========================================================================
 
-  logic [RUN_W-1:0] up_run_cfg;
-  logic [RUN_W:0] up_run;
-  logic [Q_W-1:0] q_min[FIELDS];
-  logic [Q_W-1:0] q_max[FIELDS];
-  logic [Q_W-1:0] q_acq_init[FIELDS];
-  logic [Q_W-1:0] q_trk_init[FIELDS];
-
-  assign up_run_cfg = gear_cfg[gear].up_run;
-  assign up_run     = (up_run_cfg == '0) ? RUN_ONE : {1'b0, up_run_cfg};
+  logic [FIELDS-1:0][Q_W-1:0] q_min;
+  logic [FIELDS-1:0][Q_W-1:0] q_max;
+  logic [FIELDS-1:0][Q_W-1:0] q_load;
+  logic [FIELDS-1:0]          frozen;
 
   // In magnitude mode q holds the right shift of the error, within the
   // gear's own shift bounds, and a new run starts from the largest step.
@@ -151,249 +147,64 @@ module chg_adapt #(
         gear_cfg[gear].step[field].q_min;
     assign q_max[field] = magnitude ? shift_top(gear_cfg[gear].mag[field]) :
         gear_cfg[gear].step[field].q_max;
-    assign q_acq_init[field] = magnitude ? gear_cfg[GEAR_ACQ].mag[field].shift_min :
-        gear_cfg[GEAR_ACQ].step[field].q_init;
-    assign q_trk_init[field] = magnitude ? gear_cfg[GEAR_TRK].mag[field].shift_min :
-        gear_cfg[GEAR_TRK].step[field].q_init;
+    assign q_load[field] = magnitude ? gear_cfg[gear_next].mag[field].shift_min :
+        gear_cfg[gear_next].step[field].q_init;
   end
 
-  // step state, one entry per lane and field
-  logic   [LANES-1:0][FIELDS-1:0][  Q_W-1:0] step_q;
-  logic   [LANES-1:0][FIELDS-1:0]            step_down;
-  logic   [LANES-1:0][FIELDS-1:0]            step_known;
-  logic   [LANES-1:0][FIELDS-1:0][RUN_W-1:0] step_run;
+  assign frozen[chg_pkg::FIELD_K] = 1'b0;
+  assign frozen[chg_pkg::FIELD_G] = 1'b0;
+  assign frozen[chg_pkg::FIELD_S] = block_s_freeze;
+  assign frozen[chg_pkg::FIELD_B] = block_b_freeze;
 
-  error_t                                    error_in   [FIELDS];
-  logic                                      error_neg  [FIELDS];
-  logic   [ERR_W-1:0]                        error_size [FIELDS];
-  logic                                      move_down  [FIELDS];
-  logic                                      skip       [FIELDS];
-  logic                                      update     [FIELDS];
-  logic   [  Q_W-1:0]                        q_old      [FIELDS];
-  logic   [  Q_W-1:0]                        q_base     [FIELDS];
-  logic                                      q_up       [FIELDS];
-  logic                                      q_down     [FIELDS];
-  logic   [  Q_W-1:0]                        q_new      [FIELDS];
-  logic                                      last_down  [FIELDS];
-  logic                                      last_known [FIELDS];
-  logic   [  RUN_W:0]                        run_inc    [FIELDS];
-  logic                                      lower      [FIELDS];
-  logic                                      raise      [FIELDS];
-  logic   [RUN_W-1:0]                        run_new    [FIELDS];
+  logic                           s2_valid;
+  logic                           s2_write;
+  logic                           s2_last;
+  logic [LANE_W-1:0]              s2_lane;
+  logic [FIELDS-1:0]              s2_skip;
+  logic [FIELDS-1:0]              s2_down;
+  logic [FIELDS-1:0][SIZE_W-1:0]  s2_size;
 
-  assign error_in[chg_pkg::FIELD_K] = err.e_k;
-  assign error_in[chg_pkg::FIELD_G] = err.e_g;
-  assign error_in[chg_pkg::FIELD_S] = err.e_s;
-  assign error_in[chg_pkg::FIELD_B] = err.e_b;
-
-  always_comb begin
-    for (int field = 0; field < FIELDS; field++) begin
-      error_neg[field]  = error_in[field][ERR_W-1];
-      error_size[field] = error_neg[field] ? ERR_W'(-error_in[field]) : ERR_W'(error_in[field]);
-
-      // K follows the error, the taps oppose it
-      if (field == chg_pkg::FIELD_K) begin
-        move_down[field] = error_neg[field];
-      end else if (field == chg_pkg::FIELD_B) begin
-        move_down[field] = !error_neg[field] ^ block_d_negative;
-      end else begin
-        move_down[field] = !error_neg[field];
-      end
-
-      skip[field] = (error_in[field] == '0) || ((field == chg_pkg::FIELD_B) && block_b_freeze);
-      update[field] = err.valid && block_qualified && !skip[field];
-
-      q_old[field] = step_q[err.lane][field];
-      if (q_old[field] > q_max[field]) begin
-        q_base[field] = q_max[field];
-      end else if (q_old[field] < q_min[field]) begin
-        q_base[field] = q_min[field];
-      end else begin
-        q_base[field] = q_old[field];
-      end
-      last_down[field] = step_down[err.lane][field];
-      last_known[field] = step_known[err.lane][field];
-      run_inc[field] = {1'b0, step_run[err.lane][field]} + RUN_ONE;
-
-      lower[field] = last_known[field] && (move_down[field] != last_down[field]);
-      raise[field] = last_known[field] && (move_down[field] == last_down[field])
-          && (run_inc[field] >= up_run);
-
-      // a smaller step is a lower q in sign mode and a larger shift in magnitude mode
-      q_up[field]   = magnitude ? lower[field] : raise[field];
-      q_down[field] = magnitude ? raise[field] : lower[field];
-
-      if (q_down[field]) begin
-        q_new[field] = (q_base[field] > q_min[field]) ? q_base[field] - Q_W'(1) : q_min[field];
-      end else if (q_up[field]) begin
-        q_new[field] = (q_base[field] < q_max[field]) ? q_base[field] + Q_W'(1) : q_max[field];
-      end else begin
-        q_new[field] = q_base[field];
-      end
-
-      if (last_known[field] && !lower[field] && !raise[field]) begin
-        run_new[field] = run_inc[field][RUN_W-1:0];
-      end else begin
-        run_new[field] = '0;
-      end
-    end
-  end
-
-  // ==========================================================================
-  // Step state
-  // ==========================================================================
-
-  // A restart or gear change takes priority over a lane update. The two
-  // cannot meet, because decisions and commits land outside the error stream.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int lane = 0; lane < LANES; lane++) begin
-        for (int field = 0; field < FIELDS; field++) begin
-          step_q[lane][field]     <= GEAR_RESET.step[field].q_init;
-          step_down[lane][field]  <= 1'b0;
-          step_known[lane][field] <= 1'b0;
-          step_run[lane][field]   <= '0;
-        end
-      end
-    end else if (restart || promote) begin
-      for (int lane = 0; lane < LANES; lane++) begin
-        for (int field = 0; field < FIELDS; field++) begin
-          step_q[lane][field] <= restart ? q_acq_init[field] : q_trk_init[field];
-          step_known[lane][field] <= 1'b0;
-          step_run[lane][field] <= '0;
-        end
-      end
-    end else begin
-      for (int field = 0; field < FIELDS; field++) begin
-        if (update[field]) begin
-          step_q[err.lane][field]     <= q_new[field];
-          step_down[err.lane][field]  <= move_down[field];
-          step_known[err.lane][field] <= 1'b1;
-          step_run[err.lane][field]   <= run_new[field];
-        end
-      end
-    end
-  end
-
-  // ==========================================================================
-  // Stage 1 registers
-  // ==========================================================================
-
-  logic              s1_valid;
-  logic              s1_write;
-  logic              s1_last;
-  logic [LANE_W-1:0] s1_lane;
-  logic              s1_skip  [FIELDS];
-  logic              s1_down  [FIELDS];
-  logic [   Q_W-1:0] s1_q     [FIELDS];
-  logic [ ERR_W-1:0] s1_size  [FIELDS];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s1_valid <= 1'b0;
-      s1_write <= 1'b0;
-      s1_last  <= 1'b0;
-    end else begin
-      s1_valid <= err.valid;
-      s1_write <= err.valid && block_qualified;
-      s1_last  <= err.valid && err.last;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    s1_lane <= err.lane;
-    for (int field = 0; field < FIELDS; field++) begin
-      s1_skip[field] <= skip[field];
-      s1_down[field] <= move_down[field];
-      s1_q[field]    <= q_new[field];
-      s1_size[field] <= error_size[field];
-    end
-  end
-
-  // ==========================================================================
-  // Increment exponent (stage 2)
-  // ==========================================================================
-
-  logic                 lead_found   [FIELDS];
-  logic     [POS_W-1:0] lead_position[FIELDS];
-  raw_exp_t             raw_exp      [FIELDS];
-  logic     [EXP_W-1:0] step_exp     [FIELDS];
-  coef_t                active_coef  [FIELDS];
-
-  for (genvar field = 0; field < FIELDS; field++) begin : g_lead
-    chg_lead_one #(
-        .WIDTH(ERR_W)
-    ) u_lead_one (
-        .value   (s1_size[field]),
-        .found   (lead_found[field]),
-        .position(lead_position[field])
-    );
-  end
-
-  always_comb begin
-    for (int field = 0; field < FIELDS; field++) begin
-      if (magnitude) begin
-        raw_exp[field] = raw_exp_t'(lead_position[field]) - raw_exp_t'(s1_q[field]);
-      end else begin
-        raw_exp[field] = raw_exp_t'(s1_q[field]);
-      end
-
-      if (raw_exp[field] < 0) begin
-        step_exp[field] = '0;
-      end else if (raw_exp[field] > raw_exp_t'(EXP_MAX)) begin
-        step_exp[field] = EXP_W'(EXP_MAX);
-      end else begin
-        step_exp[field] = EXP_W'(raw_exp[field]);
-      end
-    end
-  end
-
-  assign active_coef[chg_pkg::FIELD_K] = active[s1_lane].k;
-  assign active_coef[chg_pkg::FIELD_G] = active[s1_lane].g;
-  assign active_coef[chg_pkg::FIELD_S] = active[s1_lane].s;
-  assign active_coef[chg_pkg::FIELD_B] = active[s1_lane].b;
-
-  logic               s2_valid;
-  logic               s2_write;
-  logic               s2_last;
-  logic  [LANE_W-1:0] s2_lane;
-  logic               s2_skip  [FIELDS];
-  logic               s2_down  [FIELDS];
-  logic  [ EXP_W-1:0] s2_exp   [FIELDS];
-  coef_t              s2_coef  [FIELDS];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s2_valid <= 1'b0;
-      s2_write <= 1'b0;
-      s2_last  <= 1'b0;
-    end else begin
-      s2_valid <= s1_valid;
-      s2_write <= s1_write;
-      s2_last  <= s1_last;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    s2_lane <= s1_lane;
-    for (int field = 0; field < FIELDS; field++) begin
-      s2_skip[field] <= s1_skip[field];
-      s2_down[field] <= s1_down[field];
-      s2_exp[field]  <= step_exp[field];
-      s2_coef[field] <= active_coef[field];
-    end
-  end
+  chg_adapt_step #(
+      .CFG  (CFG),
+      .err_t(err_t)
+  ) u_step (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .err       (err),
+      .qualified (block_qualified),
+      .frozen    (frozen),
+      .shift     (block_shift),
+      .magnitude (magnitude),
+      .q_min     (q_min),
+      .q_max     (q_max),
+      .up_run    (gear_cfg[gear].up_run),
+      .load      (restart || promote),
+      .q_load    (q_load),
+      .step_valid(s2_valid),
+      .step_write(s2_write),
+      .step_last (s2_last),
+      .step_lane (s2_lane),
+      .step_skip (s2_skip),
+      .step_down (s2_down),
+      .step_size (s2_size)
+  );
 
   // ==========================================================================
   // New value (stage 3)
   // ==========================================================================
 
+  coef_t  s2_coef  [FIELDS];
   value_t step_size[FIELDS];
   value_t base     [FIELDS];
 
+  assign s2_coef[chg_pkg::FIELD_K] = active[s2_lane].k;
+  assign s2_coef[chg_pkg::FIELD_G] = active[s2_lane].g;
+  assign s2_coef[chg_pkg::FIELD_S] = active[s2_lane].s;
+  assign s2_coef[chg_pkg::FIELD_B] = active[s2_lane].b;
+
   always_comb begin
     for (int field = 0; field < FIELDS; field++) begin
-      step_size[field] = value_t'(1) << s2_exp[field];
+      step_size[field] = value_t'(s2_size[field]);
       base[field]      = value_t'(s2_coef[field]);
     end
   end
@@ -513,9 +324,11 @@ module chg_adapt #(
       .good          (decision.valid && decision.good),
       .revert        (decision.valid && decision.revert),
       .commit        (commit_done),
+      .alt_hold      (block_alt_hold),
       .change_valid  (s4_valid),
       .change_last   (s4_last),
       .change_write  (s4_write),
+      .change_odd    (s4_lane[0]),
       .change        (change),
       .change_limited(limited),
       .shadow        (shadow),
@@ -590,9 +403,18 @@ module chg_adapt #(
 
   assign check_off = !rst_n;
 
+  logic s1_flight;
   logic busy;
 
-  assign busy = s1_valid || s2_valid || s3_valid || s4_valid || hold_busy || wr_last;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_flight <= 1'b0;
+    end else begin
+      s1_flight <= err.valid;
+    end
+  end
+
+  assign busy = s1_flight || s2_valid || s3_valid || s4_valid || hold_busy || wr_last;
 
   // expected lanes of the error stream and of the shadow writes
   logic [LANE_W:0] err_expect;
@@ -693,41 +515,23 @@ module chg_adapt #(
                                  && eng_wr.coef.b <= clamp_force[chg_pkg::FIELD_B].max)
   else $error("chg_adapt: B written outside its clamps");
 
+  // Active values lie within the clamps in force, so a field frozen for the
+  // block is written back unchanged by the update and by the hold pass.
+  a_s_frozen :
+  assert property (@(posedge clk) disable iff (check_off)
+                   eng_wr.valid && block_s_freeze |-> eng_wr.coef.s == active[eng_wr.lane].s)
+  else $error("chg_adapt: S moved in an S-frozen block");
+
+  a_b_frozen :
+  assert property (@(posedge clk) disable iff (check_off)
+                   eng_wr.valid && block_b_freeze |-> eng_wr.coef.b == active[eng_wr.lane].b)
+  else $error("chg_adapt: B moved in a B-frozen block");
+
   a_gear_change :
   assert property (@(posedge clk) disable iff (check_off)
                    gear_change |-> decision.valid || commit_done)
   else $error("chg_adapt: gear change without a decision or commit");
 
-  for (genvar field = 0; field < FIELDS; field++) begin : g_check
-    a_q_floor :
-    assert property (@(posedge clk) disable iff (check_off)
-                     update[field] && lower[field] |-> q_new[field] >= q_min[field])
-    else $error("chg_adapt: q below QMIN after a lower step");
-
-    a_q_ceiling :
-    assert property (@(posedge clk) disable iff (check_off)
-                     update[field] && raise[field] |-> q_new[field] <= q_max[field])
-    else $error("chg_adapt: q above QMAX after a raise");
-
-    a_q_bounds :
-    assert property (@(posedge clk) disable iff (check_off)
-                     update[field]
-                     && q_old[field] >= q_min[field]
-                     && q_old[field] <= q_max[field]
-                     |-> q_new[field] >= q_min[field]
-                      && q_new[field] <= q_max[field])
-    else $error("chg_adapt: q left the gear bounds");
-
-    a_lead_found :
-    assert property (@(posedge clk) disable iff (check_off)
-                     s1_valid && !s1_skip[field] |-> lead_found[field])
-    else $error("chg_adapt: zero error taken as a move");
-
-    a_step_range :
-    assert property (@(posedge clk) disable iff (check_off)
-                     s2_valid |-> s2_exp[field] <= EXP_W'(EXP_MAX))
-    else $error("chg_adapt: increment exponent beyond C-2");
-  end
 `endif
 
 endmodule

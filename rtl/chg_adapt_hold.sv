@@ -11,9 +11,11 @@ module chg_adapt_hold #(
     input  logic                                                good,
     input  logic                                                revert,
     input  logic                                                commit,
+    input  logic                                                alt_hold,
     input  logic                                                change_valid,
     input  logic                                                change_last,
     input  logic                                                change_write,
+    input  logic                                                change_odd,  // lane of the change is odd
     input  logic [chg_pkg::NUM_FIELDS-1:0][CFG.coef_w:0]        change,
     input  logic [chg_pkg::NUM_FIELDS-1:0]                      change_limited,
     input  bank_t                                               shadow,
@@ -52,18 +54,26 @@ module chg_adapt_hold #(
   logic    taken_valid;
   logic    taken_last;
   logic    taken_write;
+  logic    taken_odd;
   change_t taken        [FIELDS];
   logic    taken_limited[FIELDS];
   sum_t    change_sum   [FIELDS];
+  sum_t    alt_sum;
   logic    limited      [FIELDS];
   logic    block_end;
   logic    block_write;
+  logic    block_alt;
   sum_t    total        [FIELDS];
   sum_t    rounded      [FIELDS];
+  sum_t    alt_rounded;
   corr_t   corr         [FIELDS];
+  corr_t   alt_corr;
   carry_t  carry        [FIELDS];
   carry_t  active_carry [FIELDS];
   carry_t  good_carry   [FIELDS];
+  carry_t  alt_carry;
+  carry_t  active_alt_carry;
+  carry_t  good_alt_carry;
 
   // The changes are registered before the sum, to keep the clamps and the
   // accumulator out of one cycle.
@@ -80,16 +90,20 @@ module chg_adapt_hold #(
   end
 
   always_ff @(posedge clk) begin
+    taken_odd <= change_odd;
     for (int field = 0; field < FIELDS; field++) begin
       taken[field]         <= change[field];
       taken_limited[field] <= change_limited[field];
     end
   end
 
+  // B's changes are also summed with the weights (-1)^m of the lane
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       block_end   <= 1'b0;
       block_write <= 1'b0;
+      block_alt   <= 1'b0;
+      alt_sum     <= '0;
       for (int field = 0; field < FIELDS; field++) begin
         change_sum[field] <= '0;
         limited[field]    <= 1'b0;
@@ -98,6 +112,13 @@ module chg_adapt_hold #(
       block_end <= taken_last;
       if (taken_last) begin
         block_write <= taken_write;
+        block_alt   <= alt_hold;
+      end
+      if (block_end) begin
+        alt_sum <= '0;
+      end else if (taken_write) begin
+        alt_sum <= taken_odd ? alt_sum - sum_t'(taken[chg_pkg::FIELD_B]) :
+            alt_sum + sum_t'(taken[chg_pkg::FIELD_B]);
       end
       for (int field = 0; field < FIELDS; field++) begin
         if (block_end) begin
@@ -118,21 +139,26 @@ module chg_adapt_hold #(
       total[field]   = change_sum[field] + sum_t'(carry[field]);
       rounded[field] = total[field] + HALF;
     end
+    alt_rounded = alt_sum + sum_t'(alt_carry) + HALF;
   end
 
   // A field that a clamp limited in the block is not corrected and keeps its
   // remainder, since the correction would undo the other lanes' moves.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      alt_corr  <= '0;
+      alt_carry <= '0;
       for (int field = 0; field < FIELDS; field++) begin
         corr[field]  <= '0;
         carry[field] <= '0;
       end
     end else if (commit) begin
+      alt_carry <= '0;
       for (int field = 0; field < FIELDS; field++) begin
         carry[field] <= '0;
       end
     end else if (revert) begin
+      alt_carry <= good_alt_carry;
       for (int field = 0; field < FIELDS; field++) begin
         carry[field] <= good_carry[field];
       end
@@ -145,17 +171,33 @@ module chg_adapt_hold #(
           carry[field] <= carry_t'({1'b0, rounded[field][LB-1:0]}) - carry_t'(LANES / 2);
         end
       end
+      if (!block_alt || limited[chg_pkg::FIELD_B]) begin
+        alt_corr <= '0;
+      end else begin
+        alt_corr  <= corr_t'(alt_rounded >>> LB);
+        alt_carry <= carry_t'({1'b0, alt_rounded[LB-1:0]}) - carry_t'(LANES / 2);
+      end
     end
   end
 
-  // remainder of the active bank and of the last-good copy
+  // remainders of the active bank and of the last-good copy
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      active_alt_carry <= '0;
+      good_alt_carry   <= '0;
       for (int field = 0; field < FIELDS; field++) begin
         active_carry[field] <= '0;
         good_carry[field]   <= '0;
       end
     end else begin
+      if (block_end) begin
+        active_alt_carry <= alt_carry;
+      end
+      if (commit) begin
+        good_alt_carry <= '0;
+      end else if (good) begin
+        good_alt_carry <= active_alt_carry;
+      end
       for (int field = 0; field < FIELDS; field++) begin
         if (block_end) begin
           active_carry[field] <= carry[field];
@@ -196,7 +238,8 @@ module chg_adapt_hold #(
   // Corrected lane
   // ==========================================================================
 
-  // The result stays within C + 2 bits, because abs(corr) <= 2^C + 1.
+  // The result stays within C + 2 bits. abs(corr) + abs(alt_corr) is at
+  // most the largest change of one lane plus 2, so below 2^C + 2.
   logic              held_valid;
   logic              held_write;
   logic              held_last;
@@ -221,10 +264,24 @@ module chg_adapt_hold #(
     end
   end
 
+  // B also loses the alternating correction, with the sign of its lane
+  value_t held_next[FIELDS];
+
+  always_comb begin
+    for (int field = 0; field < FIELDS; field++) begin
+      held_next[field] = value_t'(shadow_coef[field]) - value_t'(corr[field]);
+    end
+    if (issue_lane[0]) begin
+      held_next[chg_pkg::FIELD_B] = held_next[chg_pkg::FIELD_B] + value_t'(alt_corr);
+    end else begin
+      held_next[chg_pkg::FIELD_B] = held_next[chg_pkg::FIELD_B] - value_t'(alt_corr);
+    end
+  end
+
   always_ff @(posedge clk) begin
     held_lane <= issue_lane;
     for (int field = 0; field < FIELDS; field++) begin
-      held_value[field] <= value_t'(shadow_coef[field]) - value_t'(corr[field]);
+      held_value[field] <= held_next[field];
     end
   end
 
@@ -258,8 +315,32 @@ module chg_adapt_hold #(
 
   a_pass_length :
   assert property (@(posedge clk) disable iff (check_off)
-                   block_end |-> ##(LANES + 1) hold_last)
+                   change_valid && change_last |-> ##(chg_pkg::hold_len(CFG)) hold_last)
   else $error("chg_adapt_hold: hold pass of the wrong length");
+
+  a_alt_carry_range :
+  assert property (@(posedge clk) disable iff (check_off)
+                   alt_carry >= -carry_t'(LANES / 2) && alt_carry < carry_t'(LANES / 2))
+  else $error("chg_adapt_hold: carried alternating remainder beyond LANES/2");
+
+  a_alt_quiet :
+  assert property (@(posedge clk) disable iff (check_off)
+                   block_end && block_write && !block_alt |=> alt_corr == '0)
+  else $error("chg_adapt_hold: alternating correction outside a b_alt_hold block");
+
+  // the corrected B before the clamps, recomputed wide
+  logic signed [VALUE_W+1:0] held_wide;
+
+  always_comb begin
+    held_wide = (VALUE_W + 2)'(shadow_coef[chg_pkg::FIELD_B]) - (VALUE_W + 2)'(corr[chg_pkg::FIELD_B]);
+    held_wide = issue_lane[0] ? held_wide + (VALUE_W + 2)'(alt_corr)
+                              : held_wide - (VALUE_W + 2)'(alt_corr);
+  end
+
+  a_held_fits :
+  assert property (@(posedge clk) disable iff (check_off)
+                   issue && issue_write |-> held_wide == (VALUE_W + 2)'(held_next[chg_pkg::FIELD_B]))
+  else $error("chg_adapt_hold: corrected B beyond C + 2 bits");
 
   for (genvar field = 0; field < FIELDS; field++) begin : g_check
     a_carry_range :

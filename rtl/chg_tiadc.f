@@ -17,6 +17,7 @@ rtl/chg_error_front.sv
 rtl/chg_error_qual.sv
 rtl/chg_error.sv
 rtl/chg_adapt_hold.sv
+rtl/chg_adapt_step.sv
 rtl/chg_adapt.sv
 rtl/chg_guard.sv
 rtl/chg_regs_events.sv

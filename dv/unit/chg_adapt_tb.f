@@ -6,6 +6,7 @@ rtl/chg_pkg.sv
 +incdir+rtl
 rtl/chg_lead_one.sv
 rtl/chg_adapt_hold.sv
+rtl/chg_adapt_step.sv
 rtl/chg_adapt.sv
 rtl/chg_guard.sv
 dv/unit/chg_adapt_tb.sv
