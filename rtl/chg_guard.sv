@@ -24,7 +24,8 @@ module chg_guard #(
 );
 
   localparam int ERR_W = chg_pkg::err_w(CFG);
-  localparam int LANE_SUM_W = ERR_W + 2;
+  localparam int GRAD_W = chg_pkg::grad_w(CFG);
+  localparam int LANE_SUM_W = GRAD_W;
   localparam int METRIC_W = chg_pkg::metric_w(CFG);
   localparam int BOUND_W = chg_pkg::BOUND_W;
   localparam int COMPARE_W = ((METRIC_W > BOUND_W) ? METRIC_W : BOUND_W) + 1;
@@ -33,28 +34,39 @@ module chg_guard #(
   localparam logic [RUN_W-1:0] RUN_FULL = '1;
 
   typedef logic signed [ERR_W-1:0] error_t;
+  typedef logic signed [GRAD_W-1:0] grad_t;
 
   function automatic logic [ERR_W-1:0] absolute(error_t value);
     return value[ERR_W-1] ? ERR_W'(-value) : ERR_W'(value);
   endfunction
 
+  function automatic logic [GRAD_W-1:0] grad_absolute(grad_t value);
+    return value[GRAD_W-1] ? GRAD_W'(-value) : GRAD_W'(value);
+  endfunction
+
   // fields that only other units use
   logic unused_fields;
 
-  assign unused_fields = ^{verdict.reasons, verdict.b_freeze, verdict.d_negative, err.last,
-                           err.lane};
+  assign unused_fields = ^{verdict.reasons, verdict.b_alt_hold, verdict.shift_g, verdict.shift_s,
+                           verdict.shift_b, err.last, err.lane};
 
   // ==========================================================================
   // Verdict of the block in sequence
   // ==========================================================================
 
   logic block_qualified;
+  logic block_b_freeze;
+  logic block_s_freeze;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       block_qualified <= 1'b0;
+      block_b_freeze  <= 1'b0;
+      block_s_freeze  <= 1'b0;
     end else if (verdict.valid) begin
       block_qualified <= verdict.qualified;
+      block_b_freeze  <= verdict.b_freeze;
+      block_s_freeze  <= verdict.s_freeze;
     end
   end
 
@@ -66,7 +78,7 @@ module chg_guard #(
   logic [     ERR_W-1:0] size_k;
   logic [     ERR_W-1:0] size_g;
   logic [     ERR_W-1:0] size_s;
-  logic [     ERR_W-1:0] size_b;
+  logic [    GRAD_W-1:0] size_b;
 
   logic                  sum_valid;
   logic [LANE_SUM_W-1:0] lane_sum;
@@ -89,11 +101,13 @@ module chg_guard #(
     end
   end
 
+  // e_s and e_b leave the metric in blocks where their field is frozen. The
+  // errors are saturated symmetrically, so one lane's sum fits GW bits.
   always_ff @(posedge clk) begin
     size_k <= absolute(err.e_k);
     size_g <= absolute(err.e_g);
-    size_s <= absolute(err.e_s);
-    size_b <= absolute(err.e_b);
+    size_s <= block_s_freeze ? '0 : absolute(err.e_s);
+    size_b <= block_b_freeze ? '0 : grad_absolute(err.e_b);
     lane_sum <= (LANE_SUM_W'(size_k) + LANE_SUM_W'(size_g))
         + (LANE_SUM_W'(size_s) + LANE_SUM_W'(size_b));
   end
@@ -218,6 +232,12 @@ module chg_guard #(
       gear_cfg
   ))
   else $error("chg_guard: metric or bounds moved just before the decision");
+
+  a_metric_fits :
+  assert property (@(posedge clk) disable iff (check_off)
+                   sum_valid |-> (METRIC_W + 1)'(metric) + (METRIC_W + 1)'(lane_sum)
+                              < ((METRIC_W + 1)'(1) << METRIC_W))
+  else $error("chg_guard: metric beyond its width");
 
   a_decision_valid :
   assert property (@(posedge clk) disable iff (check_off) decision.valid == decide)
