@@ -111,14 +111,17 @@ module chg_regs #(
   localparam int STATUS_BAD_RUN_LSB = 8;
   localparam int STATUS_BLOCK_LOG2_LSB = 16;
 
-  // QUAL and GUARD
+  // QUAL, GUARD and FREEZE
   localparam int QUAL_LOW_POWER_LSB = 0;
   localparam int QUAL_DEGEN_SHIFT_LSB = 8;
   localparam int QUAL_COH_SHIFT_LSB = 16;
   localparam int QUAL_MEAN_SHIFT_LSB = 24;
   localparam int GUARD_REVERT_COUNT_LSB = 0;
-  localparam int GUARD_BFREEZE_SHIFT_LSB = 8;
   localparam int GUARD_ACQ_UPDATES_LSB = 16;
+  localparam int FREEZE_B_DET_SHIFT_LSB = 0;
+  localparam int FREEZE_B_SENS_SHIFT_LSB = 8;
+  localparam int FREEZE_S_SENS_SHIFT_LSB = 16;
+  localparam int FREEZE_ALT_SHIFT_LSB = 24;
 
   // gear words
   localparam int GEAR_WORD_BLOCK = 0;
@@ -188,6 +191,7 @@ module chg_regs #(
     SEL_QUAL,
     SEL_CLIP_LIMIT,
     SEL_GUARD,
+    SEL_FREEZE,
     SEL_GEAR,
     SEL_COUNTER,
     SEL_CLAMP,
@@ -250,6 +254,7 @@ module chg_regs #(
         ADDR_QUAL:       decode.sel = SEL_QUAL;
         ADDR_CLIP_LIMIT: decode.sel = SEL_CLIP_LIMIT;
         ADDR_GUARD:      decode.sel = SEL_GUARD;
+        ADDR_FREEZE:     decode.sel = SEL_FREEZE;
         default: begin
           if (gear_acq_hit || gear_trk_hit) begin
             decode.word = window_word(paddr, GEAR_SPAN_LOG2);
@@ -288,8 +293,8 @@ module chg_regs #(
       endcase
     end
     decode.writable = decode.sel inside {SEL_CTRL, SEL_IRQ_STATUS, SEL_IRQ_ENABLE, SEL_OVR_STICKY,
-                                         SEL_QUAL, SEL_CLIP_LIMIT, SEL_GUARD, SEL_GEAR, SEL_CLAMP,
-                                         SEL_BANK_SHADOW};
+                                         SEL_QUAL, SEL_CLIP_LIMIT, SEL_GUARD, SEL_FREEZE, SEL_GEAR,
+                                         SEL_CLAMP, SEL_BANK_SHADOW};
   end
 
   // The decode is registered without reset and loaded every cycle. APB holds
@@ -394,9 +399,14 @@ module chg_regs #(
         end
         SEL_CLIP_LIMIT: qual_q.clip_limit <= pwdata[COUNT_W-1:0];
         SEL_GUARD: begin
-          qual_q.revert_count  <= pwdata[GUARD_REVERT_COUNT_LSB+:$bits(qual_q.revert_count)];
-          qual_q.bfreeze_shift <= pwdata[GUARD_BFREEZE_SHIFT_LSB+:SHIFT_W];
-          qual_q.acq_updates   <= pwdata[GUARD_ACQ_UPDATES_LSB+:$bits(qual_q.acq_updates)];
+          qual_q.revert_count <= pwdata[GUARD_REVERT_COUNT_LSB+:$bits(qual_q.revert_count)];
+          qual_q.acq_updates  <= pwdata[GUARD_ACQ_UPDATES_LSB+:$bits(qual_q.acq_updates)];
+        end
+        SEL_FREEZE: begin
+          qual_q.b_det_shift  <= pwdata[FREEZE_B_DET_SHIFT_LSB+:SHIFT_W];
+          qual_q.b_sens_shift <= pwdata[FREEZE_B_SENS_SHIFT_LSB+:SHIFT_W];
+          qual_q.s_sens_shift <= pwdata[FREEZE_S_SENS_SHIFT_LSB+:SHIFT_W];
+          qual_q.alt_shift    <= pwdata[FREEZE_ALT_SHIFT_LSB+:SHIFT_W];
         end
         SEL_GEAR: begin
           unique case (decode_q.word)
@@ -698,8 +708,13 @@ module chg_regs #(
       SEL_CLIP_LIMIT:                                  read_data = REG_W'(qual_q.clip_limit);
       SEL_GUARD: begin
         read_data[GUARD_REVERT_COUNT_LSB+:$bits(qual_q.revert_count)] = qual_q.revert_count;
-        read_data[GUARD_BFREEZE_SHIFT_LSB+:SHIFT_W] = qual_q.bfreeze_shift;
         read_data[GUARD_ACQ_UPDATES_LSB+:$bits(qual_q.acq_updates)] = qual_q.acq_updates;
+      end
+      SEL_FREEZE: begin
+        read_data[FREEZE_B_DET_SHIFT_LSB+:SHIFT_W]  = qual_q.b_det_shift;
+        read_data[FREEZE_B_SENS_SHIFT_LSB+:SHIFT_W] = qual_q.b_sens_shift;
+        read_data[FREEZE_S_SENS_SHIFT_LSB+:SHIFT_W] = qual_q.s_sens_shift;
+        read_data[FREEZE_ALT_SHIFT_LSB+:SHIFT_W]    = qual_q.alt_shift;
       end
       SEL_GEAR:                                        read_data = gear_word;
       SEL_COUNTER:                                     read_data = counter_word;

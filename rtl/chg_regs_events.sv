@@ -41,10 +41,11 @@ module chg_regs_events #(
   localparam int VERDICT_REASONS_LSB = 0;
   localparam int VERDICT_QUALIFIED = 6;
   localparam int VERDICT_B_FREEZE = 7;
-  localparam int VERDICT_D_NEGATIVE = 8;
+  localparam int VERDICT_S_FREEZE = 8;
   localparam int VERDICT_GOOD = 9;
   localparam int VERDICT_REVERT = 10;
   localparam int VERDICT_VALID = 11;
+  localparam int VERDICT_B_ALT_HOLD = 12;
 
   // counter order
   localparam int COUNT_BLOCKS = 0;
@@ -55,6 +56,11 @@ module chg_regs_events #(
   localparam int COUNT_STREAM_GAPS = 10;
   localparam int COUNT_SAT_WORDS = 11;
 
+  // fields that only other units use
+  logic unused_fields;
+
+  assign unused_fields = ^{verdict.shift_g, verdict.shift_s, verdict.shift_b};
+
   // ==========================================================================
   // Verdict and metric
   // ==========================================================================
@@ -62,12 +68,14 @@ module chg_regs_events #(
   logic                   verdict_qualified_q;
   logic [NUM_REASONS-1:0] verdict_reasons_q;
   logic                   verdict_b_freeze_q;
-  logic                   verdict_d_negative_q;
+  logic                   verdict_s_freeze_q;
+  logic                   verdict_alt_hold_q;
 
   logic [NUM_REASONS-1:0] shown_reasons_q;
   logic                   shown_qualified_q;
   logic                   shown_b_freeze_q;
-  logic                   shown_d_negative_q;
+  logic                   shown_s_freeze_q;
+  logic                   shown_alt_hold_q;
   logic                   shown_good_q;
   logic                   shown_revert_q;
   logic                   shown_valid_q;
@@ -87,12 +95,14 @@ module chg_regs_events #(
       verdict_qualified_q  <= 1'b0;
       verdict_reasons_q    <= '0;
       verdict_b_freeze_q   <= 1'b0;
-      verdict_d_negative_q <= 1'b0;
+      verdict_s_freeze_q   <= 1'b0;
+      verdict_alt_hold_q   <= 1'b0;
     end else if (verdict.valid) begin
       verdict_qualified_q  <= verdict.qualified;
       verdict_reasons_q    <= verdict.reasons;
       verdict_b_freeze_q   <= verdict.b_freeze;
-      verdict_d_negative_q <= verdict.d_negative;
+      verdict_s_freeze_q   <= verdict.s_freeze;
+      verdict_alt_hold_q   <= verdict.b_alt_hold;
     end
   end
 
@@ -102,7 +112,8 @@ module chg_regs_events #(
       shown_reasons_q    <= '0;
       shown_qualified_q  <= 1'b0;
       shown_b_freeze_q   <= 1'b0;
-      shown_d_negative_q <= 1'b0;
+      shown_s_freeze_q   <= 1'b0;
+      shown_alt_hold_q   <= 1'b0;
       shown_good_q       <= 1'b0;
       shown_revert_q     <= 1'b0;
       shown_valid_q      <= 1'b0;
@@ -111,7 +122,8 @@ module chg_regs_events #(
       shown_reasons_q    <= verdict_reasons_q;
       shown_qualified_q  <= verdict_qualified_q;
       shown_b_freeze_q   <= verdict_b_freeze_q;
-      shown_d_negative_q <= verdict_d_negative_q;
+      shown_s_freeze_q   <= verdict_s_freeze_q;
+      shown_alt_hold_q   <= verdict_alt_hold_q;
       shown_good_q       <= decision.good;
       shown_revert_q     <= decision.revert;
       shown_valid_q      <= 1'b1;
@@ -124,7 +136,8 @@ module chg_regs_events #(
     verdict_word[VERDICT_REASONS_LSB+:NUM_REASONS] = shown_reasons_q;
     verdict_word[VERDICT_QUALIFIED] = shown_qualified_q;
     verdict_word[VERDICT_B_FREEZE] = shown_b_freeze_q;
-    verdict_word[VERDICT_D_NEGATIVE] = shown_d_negative_q;
+    verdict_word[VERDICT_S_FREEZE] = shown_s_freeze_q;
+    verdict_word[VERDICT_B_ALT_HOLD] = shown_alt_hold_q;
     verdict_word[VERDICT_GOOD] = shown_good_q;
     verdict_word[VERDICT_REVERT] = shown_revert_q;
     verdict_word[VERDICT_VALID] = shown_valid_q;
