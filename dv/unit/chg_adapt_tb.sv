@@ -13,8 +13,8 @@ module chg_adapt_tb #(
   import "DPI-C" function void chg_ref_adapt_lane(
     input  int coef_w,
     input  int magnitude,
-    input  int b_freeze,
-    input  int d_negative,
+    input  int frozen[4],
+    input  int shift[4],
     input  int error[4],
     input  int active[4],
     input  int clamp_min[4],
@@ -44,6 +44,7 @@ module chg_adapt_tb #(
   localparam int L           = CFG.lanes;
   localparam int C           = CFG.coef_w;
   localparam int EW          = err_w(CFG);
+  localparam int GW          = grad_w(CFG);
   localparam int SEQ_LEN     = seq_len(CFG);
   localparam int MAX_LANES   = 16;
   localparam int SHOW_MAX    = 20;
@@ -59,7 +60,7 @@ module chg_adapt_tb #(
 
   localparam int COEF_MAX    = (1 << (C - 1)) - 1;
   localparam int COEF_MIN    = -(1 << (C - 1));
-  localparam int ERROR_MAX   = (1 << (EW - 1)) - 1;
+  localparam string FIELD_LABEL[4] = '{"K", "G", "S", "B"};
 
   // ==========================================================================
   // Units under test
@@ -149,6 +150,9 @@ module chg_adapt_tb #(
   int     hold_carry[4];
   int     active_carry[4];
   int     good_carry[4];
+  int     alt_carry;
+  int     active_alt_carry;
+  int     good_alt_carry;
   int     block_limited[4];
 
   // guard
@@ -163,7 +167,9 @@ module chg_adapt_tb #(
   int     block_verdict_qualified;
   int     block_reasons;
   int     block_b_freeze;
-  int     block_d_negative;
+  int     block_s_freeze;
+  int     block_alt_hold;
+  int     block_shift[4];
   int     block_error[MAX_LANES][4];
   longint block_metric;
   int     expect_lane[2*MAX_LANES];
@@ -192,6 +198,15 @@ module chg_adapt_tb #(
   int     gear_changes;
   int     goods;
   string  seed_name;
+
+  // step forms seen, by field: sign-mode caps that bound the step with r
+  // negative, zero and positive, magnitude steps at 1, between and at the
+  // top, frozen fields skipped, and hold passes with an alternating part
+  int     cap_bound[4][3];
+  int     proportional_seen[4][3];
+  int     frozen_skips[4];
+  int     alt_corrections;
+  int     alt_blocks;
 
   // ==========================================================================
   // Field access
@@ -301,6 +316,9 @@ module chg_adapt_tb #(
     hold_carry    = '{default: 0};
     active_carry  = '{default: 0};
     good_carry    = '{default: 0};
+    alt_carry        = 0;
+    active_alt_carry = 0;
+    good_alt_carry   = 0;
     expect_head = 0;
     expect_tail = 0;
     in_block = 1'b0;
@@ -340,7 +358,8 @@ module chg_adapt_tb #(
       for (int lane = 0; lane < L; lane++)
         for (int field = 0; field < 4; field++)
           good_value[lane][field] = coef_field(active[lane], field);
-      good_carry = active_carry;
+      good_carry     = active_carry;
+      good_alt_carry = active_alt_carry;
     end else if (block_metric > longint'(gear_cfg[model_gear].revert_bound)) begin
       model_bad_run = model_bad_run < BAD_RUN_MAX ? model_bad_run + 1 : model_bad_run;
     end else begin
@@ -354,6 +373,7 @@ module chg_adapt_tb #(
       model_updates = 0;
       shadow_value  = good_value;
       hold_carry    = good_carry;
+      alt_carry     = good_alt_carry;
       if (model_gear == 1)
         gear_changes++;
       enter_gear(0);
@@ -370,8 +390,10 @@ module chg_adapt_tb #(
     model_armed   = 0;
     model_bad_run = 0;
     model_updates = 0;
-    hold_carry    = '{default: 0};
-    good_carry    = '{default: 0};
+    hold_carry     = '{default: 0};
+    good_carry     = '{default: 0};
+    alt_carry      = 0;
+    good_alt_carry = 0;
     enter_gear(0);
   endfunction
 
@@ -462,19 +484,29 @@ module chg_adapt_tb #(
     endcase
   endfunction
 
-  function automatic int random_error();
+  function automatic int random_error(int bits = EW);
     int magnitude_bits;
     int value;
     case ($urandom_range(7))
       0, 1:    return 0;
-      2:       value = ERROR_MAX;
+      2:       value = (1 << (bits - 1)) - 1;
       3:       value = $urandom_range(1, 15);
       default: begin
-        magnitude_bits = $urandom_range(1, EW - 1);
+        magnitude_bits = $urandom_range(1, bits - 1);
         value          = int'($urandom_range((1 << magnitude_bits) - 1)) | (1 << (magnitude_bits - 1));
       end
     endcase
     return $urandom_range(1) == 0 ? value : -value;
+  endfunction
+
+  // a signed step shift, at its extremes now and then
+  function automatic int random_shift();
+    case ($urandom_range(9))
+      0:       return -(1 << (STEP_SHIFT_W - 1));
+      1:       return (1 << (STEP_SHIFT_W - 1)) - 1;
+      2:       return 0;
+      default: return int'($urandom_range(24)) - 12;
+    endcase
   endfunction
 
   // good, middle or bad against the block's metric
@@ -503,11 +535,43 @@ module chg_adapt_tb #(
     end
   endfunction
 
+  // e_s and e_b count only in blocks where their field is not frozen
   function automatic void compute_metric();
     block_metric = 0;
     for (int lane = 0; lane < L; lane++)
-      for (int field = 0; field < 4; field++)
+      for (int field = 0; field < 4; field++) begin
+        if (field == FIELD_S && block_s_freeze) continue;
+        if (field == FIELD_B && block_b_freeze) continue;
         block_metric += block_error[lane][field] < 0 ? -block_error[lane][field] : block_error[lane][field];
+      end
+  endfunction
+
+  function automatic int frozen_field(int field);
+    return field == FIELD_S ? block_s_freeze : field == FIELD_B ? block_b_freeze : 0;
+  endfunction
+
+  // L(value) of a positive value, 0 for zero
+  function automatic int lead_of(longint value);
+    int position = 0;
+    while (value > 1) begin
+      value >>= 1;
+      position++;
+    end
+    return position;
+  endfunction
+
+  // Notes which step form decided the update of one field, from the step
+  // state after it (q') and the written value before the hold pass.
+  function automatic void note_step(int field, int error, int q_next, int step);
+    int size  = error < 0 ? -error : error;
+    int shift = field == FIELD_K ? 1 : block_shift[field];
+    int cap   = lead_of(size) - shift;
+    int kind  = shift < 0 ? 0 : shift == 0 ? 1 : 2;
+    if (cap < 0) cap = 0;
+    if (!magnitude && cap < q_next && cap <= C - 2 && step == (1 << cap))
+      cap_bound[field][kind]++;
+    if (magnitude && field != FIELD_K)
+      proportional_seen[field][step <= 1 ? 0 : step >= (1 << (C - 2)) ? 2 : 1]++;
   endfunction
 
   // ==========================================================================
@@ -517,7 +581,7 @@ module chg_adapt_tb #(
   // expected shadow write of one lane, from the step state of the reference
   function automatic void predict_lane(int lane);
     int error[4], coef[4], low[4], high[4], q_min[4], q_max[4];
-    int q[4], last[4], run[4], value[4], limited[4];
+    int q[4], last[4], run[4], value[4], limited[4], frozen[4];
     gear_cfg_t setting = gear_cfg[model_gear];
 
     for (int field = 0; field < 4; field++) begin
@@ -537,10 +601,18 @@ module chg_adapt_tb #(
       last[field]  = step_last[lane][field];
       run[field]   = step_run[lane][field];
     end
-    chg_ref_adapt_lane(C, int'(magnitude), block_b_freeze, block_d_negative, error, coef,
+    for (int field = 0; field < 4; field++)
+      frozen[field] = frozen_field(field);
+    chg_ref_adapt_lane(C, int'(magnitude), frozen, block_shift, error, coef,
                        low, high, q_min, q_max, int'(setting.up_run), int'(setting.leak_shift),
                        q, last, run, value, limited);
     for (int field = 0; field < 4; field++) begin
+      if (error[field] != 0 && frozen[field])
+        frozen_skips[field]++;
+      if (error[field] != 0 && !frozen[field] && setting.leak_shift == 0 && !limited[field]) begin
+        int step = value[field] - coef[field];
+        note_step(field, error[field], q[field], step < 0 ? -step : step);
+      end
       block_limited[field]            |= limited[field];
       step_q[lane][field]              = q[field];
       step_last[lane][field]           = last[field];
@@ -554,7 +626,23 @@ module chg_adapt_tb #(
 
   // expected hold pass, after every lane of the block has been predicted
   function automatic void predict_hold();
-    active_carry = hold_carry;
+    int alt_correction = 0;
+    active_carry     = hold_carry;
+    active_alt_carry = alt_carry;
+
+    // alternating part of B's changes in a b_alt_hold block
+    if (block_alt_hold) begin
+      longint alt_sum = 0;
+      for (int lane = 0; lane < L; lane++) begin
+        longint change = longint'(shadow_value[lane][FIELD_B]) - coef_field(active[lane], FIELD_B);
+        alt_sum += lane % 2 == 0 ? change : -change;
+      end
+      alt_correction = chg_ref_hold(L, alt_sum, block_limited[FIELD_B], alt_carry);
+      alt_blocks++;
+      if (alt_correction != 0)
+        alt_corrections++;
+    end
+
     for (int field = 0; field < 4; field++) begin
       longint change_sum = 0;
       int     correction;
@@ -565,6 +653,8 @@ module chg_adapt_tb #(
         int     low   = int'(clamp_force[field].min);
         int     high  = int'(clamp_force[field].max);
         longint value = longint'(shadow_value[lane][field]) - correction;
+        if (field == FIELD_B)
+          value -= lane % 2 == 0 ? alt_correction : -alt_correction;
         if (value > high || low > high)
           value = high;
         else if (value < low)
@@ -632,7 +722,11 @@ module chg_adapt_tb #(
         verdict.qualified  = block_verdict_qualified[0];
         verdict.reasons    = NUM_REASONS'(block_reasons);
         verdict.b_freeze   = block_b_freeze[0];
-        verdict.d_negative = block_d_negative[0];
+        verdict.s_freeze   = block_s_freeze[0];
+        verdict.b_alt_hold = block_alt_hold[0];
+        verdict.shift_g    = STEP_SHIFT_W'(block_shift[FIELD_G]);
+        verdict.shift_s    = STEP_SHIFT_W'(block_shift[FIELD_S]);
+        verdict.shift_b    = STEP_SHIFT_W'(block_shift[FIELD_B]);
       end
       for (int lane = 0; lane < L; lane++) begin
         if (moment_in_block == beat_at[lane]) begin
@@ -642,7 +736,7 @@ module chg_adapt_tb #(
           err.e_k   = EW'(block_error[lane][FIELD_K]);
           err.e_g   = EW'(block_error[lane][FIELD_G]);
           err.e_s   = EW'(block_error[lane][FIELD_S]);
-          err.e_b   = EW'(block_error[lane][FIELD_B]);
+          err.e_b   = GW'(block_error[lane][FIELD_B]);
           last_beat_cycle = cycle;
           if (block_verdict_qualified)
             predict_lane(lane);
@@ -703,10 +797,14 @@ module chg_adapt_tb #(
       block_verdict_qualified = qualified;
       block_reasons           = qualified ? 0 : int'($urandom_range(1, 63));
       block_b_freeze          = $urandom_range(4) == 0;
-      block_d_negative        = $urandom_range(1);
+      block_s_freeze          = $urandom_range(4) == 0;
+      block_alt_hold          = $urandom_range(2) == 0;
+      block_shift[FIELD_K]    = 0;
+      for (int field = FIELD_G; field < 4; field++)
+        block_shift[field] = random_shift();
       for (int lane = 0; lane < L; lane++)
         for (int field = 0; field < 4; field++) begin
-          block_error[lane][field] = random_error();
+          block_error[lane][field] = random_error(field == FIELD_B ? GW : EW);
           set_field(active, lane, field, random_coef(field));
         end
       compute_metric();
@@ -753,7 +851,9 @@ module chg_adapt_tb #(
     block_verdict_qualified = 1;
     block_reasons    = 0;
     block_b_freeze   = 0;
-    block_d_negative = 0;
+    block_s_freeze   = 0;
+    block_alt_hold   = 0;
+    block_shift      = '{default: 0};
     active           = '0;
   endfunction
 
@@ -829,43 +929,62 @@ module chg_adapt_tb #(
     return sum;
   endfunction
 
-  // some field's lane sum LANES/2 or more from its start (a mean beyond 1/2 LSB)
-  function automatic bit sums_moved(longint start[4]);
+  // lane sum of B with the weights (-1)^m
+  function automatic longint alternating_sum();
+    longint sum = 0;
+    for (int lane = 0; lane < L; lane++)
+      sum += lane % 2 == 0 ? longint'(active[lane].b) : -longint'(active[lane].b);
+    return sum;
+  endfunction
+
+  // some field's lane sum LANES/2 or more from its start (a mean beyond 1/2
+  // LSB), or with alternating set B's alternating sum
+  function automatic bit sums_moved(longint start[4], longint alt_start = 0,
+                                    bit alternating = 1'b0);
+    longint offset;
     for (int field = 0; field < 4; field++) begin
-      longint offset = field_sum(field) - start[field];
+      offset = field_sum(field) - start[field];
       if (2 * offset >= L || 2 * offset < -L) return 1'b1;
     end
-    return 1'b0;
+    offset = alternating_sum() - alt_start;
+    return alternating && (2 * offset >= L || 2 * offset < -L);
   endfunction
 
   // random bank committed, with its lane sums
-  task automatic commit_random(output longint start[4]);
+  task automatic commit_random(output longint start[4], output longint alt_start);
     for (int lane = 0; lane < L; lane++)
       for (int field = 0; field < 4; field++)
         set_field(active, lane, field, int'($urandom_range(2000)) - 1000);
     for (int field = 0; field < 4; field++)
       start[field] = field_sum(field);
+    alt_start = alternating_sum();
     gap(2);
     pulse_commit();
   endtask
 
-  // Random errors in the given mode, full clamps, leakage off. Returns the
-  // number of blocks after which the all-lane sum of some field differed from
-  // its value at the commit by LANES/2 or more (a mean beyond 1/2 LSB).
-  task automatic common_mode(input bit mode, output int drifted);
+  // Random errors in the given mode, full clamps, leakage off. With
+  // alternating set every block is a b_alt_hold block with random step
+  // shifts. Returns the number of blocks after which the all-lane sum of some
+  // field (or B's alternating sum, with alternating set) differed from its
+  // value at the commit by LANES/2 or more (a mean beyond 1/2 LSB).
+  task automatic common_mode(input bit mode, input bit alternating, output int drifted);
     longint start[4];
+    longint alt_start;
     loop_settings(3, 0);
     magnitude = mode;
-    commit_random(start);
+    commit_random(start, alt_start);
     drifted = 0;
     for (int index = 0; index < LOOP_RUN; index++) begin
+      block_alt_hold = alternating;
+      for (int field = FIELD_G; field < 4; field++)
+        block_shift[field] = alternating ? int'($urandom_range(8)) - 4 : 0;
       for (int lane = 0; lane < L; lane++)
         for (int field = 0; field < 4; field++)
           block_error[lane][field] = int'($urandom_range(1 << 14)) - (1 << 13);
       gap(3);
       run_block(0);
       land_swap();
-      drifted += sums_moved(start);
+      drifted += sums_moved(start, alt_start, alternating);
     end
   endtask
 
@@ -946,18 +1065,21 @@ module chg_adapt_tb #(
 
   // Two good blocks and one bad block, over and over, with REVERT_COUNT 1.
   // The last-good bank is taken after one update, so it carries a remainder.
-  // Returns the number of reverts after which the all-lane sum of some field
-  // differed from its value at the commit by LANES/2 or more.
+  // Every block is a b_alt_hold block. Returns the number of reverts after
+  // which the all-lane sum of some field or B's alternating sum differed
+  // from its value at the commit by LANES/2 or more.
   task automatic revert_walk(output int walked, output int walk_reverts);
     longint start[4];
+    longint alt_start;
     int     reverts_before;
     loop_settings(3, 0);
+    block_alt_hold = 1;
     // steps of one LSB, so that the lane sums leave a remainder
     for (int gear_index = 0; gear_index < 2; gear_index++)
       for (int field = 0; field < 4; field++)
         gear_cfg[gear_index].step[field] = '{q_min: 5'd0, q_max: 5'd0, q_init: 5'd0};
     revert_count = 4'd1;
-    commit_random(start);
+    commit_random(start, alt_start);
     walked       = 0;
     walk_reverts = 0;
     for (int index = 0; index < 3 * LOOP_RUN; index++) begin
@@ -975,7 +1097,7 @@ module chg_adapt_tb #(
       land_swap();
       if (reverts == reverts_before) continue;
       walk_reverts++;
-      walked += sums_moved(start);
+      walked += sums_moved(start, alt_start, 1'b1);
     end
   endtask
 
@@ -1064,7 +1186,7 @@ module chg_adapt_tb #(
   initial begin
     int    settled_slow, settled_plain, sizes_slow, sizes_plain;
     int    outside, tracking_before, tracking_after;
-    int    drifted_sign, drifted_magnitude;
+    int    drifted_sign, drifted_magnitude, alternated_sign, alternated_magnitude;
     real   moved_sign, moved_magnitude, outlier_bound, overshoot_sign, overshoot_magnitude;
     int    findings;
     int    start_seen, start_designed, walked, walk_reverts, settle_sign, settle_magnitude;
@@ -1096,8 +1218,10 @@ module chg_adapt_tb #(
     sign_pattern(3, settled_slow, sizes_slow);
     sign_pattern(1, settled_plain, sizes_plain);
     negative_targets(outside);
-    common_mode(1'b0, drifted_sign);
-    common_mode(1'b1, drifted_magnitude);
+    common_mode(1'b0, 1'b0, drifted_sign);
+    common_mode(1'b1, 1'b0, drifted_magnitude);
+    common_mode(1'b0, 1'b1, alternated_sign);
+    common_mode(1'b1, 1'b1, alternated_magnitude);
     outlier(1'b0, moved_sign, outlier_bound, overshoot_sign);
     outlier(1'b1, moved_magnitude, outlier_bound, overshoot_magnitude);
     lowered_limit(tracking_before, tracking_after);
@@ -1114,6 +1238,13 @@ module chg_adapt_tb #(
     $display("R12: %0d fields outside the target band", outside);
     $display("common mode: %0d and %0d of %0d blocks drifted (sign, magnitude)",
              drifted_sign, drifted_magnitude, LOOP_RUN);
+    $display("alternating hold: %0d and %0d of %0d blocks drifted (sign, magnitude), %0d of %0d hold passes corrected",
+             alternated_sign, alternated_magnitude, LOOP_RUN, alt_corrections, alt_blocks);
+    for (int field = 0; field < 4; field++)
+      $display("step forms of %s: sign caps at r < 0, 0, > 0: %0d %0d %0d; magnitude steps at 1, between, top: %0d %0d %0d; frozen skips %0d",
+               FIELD_LABEL[field], cap_bound[field][0], cap_bound[field][1], cap_bound[field][2],
+               proportional_seen[field][0], proportional_seen[field][1], proportional_seen[field][2],
+               frozen_skips[field]);
     $display("outlier: other lanes' mean moved %.2f and %.2f LSB (sign, magnitude), bound %.2f, overshoot %.2f and %.2f",
              moved_sign, moved_magnitude, outlier_bound, overshoot_sign, overshoot_magnitude);
 
@@ -1145,6 +1276,26 @@ module chg_adapt_tb #(
     end
     if (outside != 0) begin
       $display("ERROR R12: negative targets not held at the smallest step");
+      findings++;
+    end
+    if (alternated_sign != 0 || alternated_magnitude != 0 || alt_corrections == 0) begin
+      $display("ERROR alternating hold: a lane sum or B's alternating sum left its 1/2 LSB band");
+      findings++;
+    end
+    if (cap_bound[FIELD_K][2] == 0) begin
+      $display("ERROR step forms: the K step was never capped at half its error");
+      findings++;
+    end
+    for (int field = FIELD_G; field < 4; field++) begin
+      for (int kind = 0; kind < 3; kind++) begin
+        if (cap_bound[field][kind] == 0 || proportional_seen[field][kind] == 0) begin
+          $display("ERROR step forms: %s never took step form %0d", FIELD_LABEL[field], kind);
+          findings++;
+        end
+      end
+    end
+    if (frozen_skips[FIELD_S] == 0 || frozen_skips[FIELD_B] == 0) begin
+      $display("ERROR step forms: no S or B update skipped for a freeze");
       findings++;
     end
     if (drifted_sign != 0 || drifted_magnitude != 0) begin
