@@ -643,7 +643,7 @@
     load_shadow(random_bank(C - 5), 1'b0);
     expect_write(ADDR_CTRL, CTRL_COMMIT, 1'b0);
     wait_swap_landed();
-    expect_write(ADDR_GUARD, 32'd2 | (32'd6 << 8) | (32'd4 << 16), 1'b0);
+    expect_write(ADDR_GUARD, 32'd2 | (32'd4 << 16), 1'b0);
     expect_write(ADDR_IRQ_ENABLE, 32'h1ff, 1'b0);
     wait_block_log2(8);
 
@@ -850,7 +850,8 @@
     add_image(image, ADDR_METRIC, 32'h0);
     add_image(image, ADDR_QUAL, 32'd4 | (32'd6 << 8) | (32'd4 << 16) | (32'd2 << 24));
     add_image(image, ADDR_CLIP_LIMIT, 32'd16);
-    add_image(image, ADDR_GUARD, 32'd4 | (32'd6 << 8) | (32'd64 << 16));
+    add_image(image, ADDR_GUARD, 32'd4 | (32'd64 << 16));
+    add_image(image, ADDR_FREEZE, 32'h0a0a_0a0a);
     add_image(image, ADDR_GEAR_ACQ, 32'd14 | (32'd2 << 8));
     add_image(image, ADDR_GEAR_TRK, 32'd16 | (32'd3 << 8));
     for (int f = 0; f < NUM_FIELDS; f++) begin
@@ -887,7 +888,8 @@
     // bits 7:6 of QUAL may carry LOW_POWER's sign, left to the model
     add_image(image, ADDR_QUAL, 32'h1f1f_1f3f, 32'hffff_ff3f);
     add_image(image, ADDR_CLIP_LIMIT, 32'h01ff_ffff);
-    add_image(image, ADDR_GUARD, 32'hffff_1f0f);
+    add_image(image, ADDR_GUARD, 32'hffff_000f);
+    add_image(image, ADDR_FREEZE, 32'h1f1f_1f1f);
     add_image(image, ADDR_GEAR_ACQ, 32'h001f_071f);
     add_image(image, ADDR_GEAR_TRK, 32'h001f_071f);
     for (int f = 0; f < NUM_FIELDS; f++) begin
@@ -993,7 +995,7 @@
     end
 
     // unmapped addresses, lanes past L and unaligned addresses
-    unmapped = {12'h030, 12'h034, 12'h038, 12'h03c, 12'h0b0, 12'h0b4, 12'h0b8, 12'h0bc, 12'h11c,
+    unmapped = {12'h034, 12'h038, 12'h03c, 12'h0b0, 12'h0b4, 12'h0b8, 12'h0bc, 12'h11c,
                 12'h3fc, 12'hb00, 12'hffc};
     for (int i = 0; i < 6; i++) begin
       unmapped.push_back(12'h120 + 12'(4 * $urandom_range(183)));
@@ -1213,7 +1215,7 @@
       file_source    = new(L, W, stim_file);
       directed.after = file_source;
     end
-    expect_write(ADDR_GUARD, 32'd4 | (32'd6 << 8) | (32'($urandom_range(2, 12)) << 16), 1'b0);
+    expect_write(ADDR_GUARD, 32'd4 | (32'($urandom_range(2, 12)) << 16), 1'b0);
     mix  = new();
     stop = edge_count + cycles;
     if (watchdog_limit < stop + 100_000) watchdog_limit = stop + 100_000;
@@ -1288,8 +1290,7 @@
   endfunction
 
   function automatic bit [31:0] guard_word(int acq_updates);
-    return 32'(QUAL_RESET.revert_count) | (32'(QUAL_RESET.bfreeze_shift) << 8) |
-           (32'(acq_updates) << 16);
+    return 32'(QUAL_RESET.revert_count) | (32'(acq_updates) << 16);
   endfunction
 
   function automatic bit [31:0] revert_bound_reset();
