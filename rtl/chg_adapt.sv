@@ -65,10 +65,10 @@ module chg_adapt #(
   // Verdict of the block in sequence
   // ==========================================================================
 
-  logic                              block_qualified;
-  logic                              block_b_freeze;
-  logic                              block_s_freeze;
-  logic                              block_alt_hold;
+  logic                           block_qualified;
+  logic                           block_b_freeze;
+  logic                           block_s_freeze;
+  logic                           block_alt_hold;
   logic [FIELDS-1:0][SHIFT_W-1:0] block_shift;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -79,14 +79,14 @@ module chg_adapt #(
       block_alt_hold  <= 1'b0;
       block_shift     <= '0;
     end else if (verdict.valid) begin
-      block_qualified                  <= verdict.qualified;
-      block_b_freeze                   <= verdict.b_freeze;
-      block_s_freeze                   <= verdict.s_freeze;
-      block_alt_hold                   <= verdict.b_alt_hold;
-      block_shift[chg_pkg::FIELD_K]    <= '0;
-      block_shift[chg_pkg::FIELD_G]    <= verdict.shift_g;
-      block_shift[chg_pkg::FIELD_S]    <= verdict.shift_s;
-      block_shift[chg_pkg::FIELD_B]    <= verdict.shift_b;
+      block_qualified               <= verdict.qualified;
+      block_b_freeze                <= verdict.b_freeze;
+      block_s_freeze                <= verdict.s_freeze;
+      block_alt_hold                <= verdict.b_alt_hold;
+      block_shift[chg_pkg::FIELD_K] <= '0;
+      block_shift[chg_pkg::FIELD_G] <= verdict.shift_g;
+      block_shift[chg_pkg::FIELD_S] <= verdict.shift_s;
+      block_shift[chg_pkg::FIELD_B] <= verdict.shift_b;
     end
   end
 
@@ -156,13 +156,13 @@ module chg_adapt #(
   assign frozen[chg_pkg::FIELD_S] = block_s_freeze;
   assign frozen[chg_pkg::FIELD_B] = block_b_freeze;
 
-  logic                           s2_valid;
-  logic                           s2_write;
-  logic                           s2_last;
-  logic [LANE_W-1:0]              s2_lane;
-  logic [FIELDS-1:0]              s2_skip;
-  logic [FIELDS-1:0]              s2_down;
-  logic [FIELDS-1:0][SIZE_W-1:0]  s2_size;
+  logic                          s2_valid;
+  logic                          s2_write;
+  logic                          s2_last;
+  logic [LANE_W-1:0]             s2_lane;
+  logic [FIELDS-1:0]             s2_skip;
+  logic [FIELDS-1:0]             s2_down;
+  logic [FIELDS-1:0][SIZE_W-1:0] s2_size;
 
   chg_adapt_step #(
       .CFG  (CFG),
@@ -312,7 +312,7 @@ module chg_adapt #(
   logic                           hold_busy;
   logic [LANE_W-1:0]              hold_lane;
   logic [FIELDS-1:0][VALUE_W-1:0] hold_value;
-  logic [FIELDS-1:0][COEF_W:0]    change;
+  logic [FIELDS-1:0][   COEF_W:0] change;
   logic [FIELDS-1:0]              limited;
 
   chg_adapt_hold #(
@@ -369,7 +369,7 @@ module chg_adapt #(
         result[field] = coef_t'(clamp_in[field]);
       end
 
-      change[field]  = change_t'(result[field]) - change_t'(s4_coef[field]);
+      change[field] = change_t'(result[field]) - change_t'(s4_coef[field]);
       limited[field] = !clamp_skip[field]
           && (clamp_in[field] > clamp_max[field] || clamp_in[field] < clamp_min[field]);
     end
@@ -417,7 +417,7 @@ module chg_adapt #(
   assign busy = s1_flight || s2_valid || s3_valid || s4_valid || hold_busy || wr_last;
 
   // expected lanes of the error stream and of the shadow writes
-  logic [LANE_W:0] err_expect;
+  logic [  LANE_W:0] err_expect;
   logic [LANE_W+1:0] wr_expect;
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -55,22 +55,22 @@ module chg_adapt_hold #(
   logic    taken_last;
   logic    taken_write;
   logic    taken_odd;
-  change_t taken        [FIELDS];
-  logic    taken_limited[FIELDS];
-  sum_t    change_sum   [FIELDS];
+  change_t taken            [FIELDS];
+  logic    taken_limited    [FIELDS];
+  sum_t    change_sum       [FIELDS];
   sum_t    alt_sum;
-  logic    limited      [FIELDS];
+  logic    limited          [FIELDS];
   logic    block_end;
   logic    block_write;
   logic    block_alt;
-  sum_t    total        [FIELDS];
-  sum_t    rounded      [FIELDS];
+  sum_t    total            [FIELDS];
+  sum_t    rounded          [FIELDS];
   sum_t    alt_rounded;
-  corr_t   corr         [FIELDS];
+  corr_t   corr             [FIELDS];
   corr_t   alt_corr;
-  carry_t  carry        [FIELDS];
-  carry_t  active_carry [FIELDS];
-  carry_t  good_carry   [FIELDS];
+  carry_t  carry            [FIELDS];
+  carry_t  active_carry     [FIELDS];
+  carry_t  good_carry       [FIELDS];
   carry_t  alt_carry;
   carry_t  active_alt_carry;
   carry_t  good_alt_carry;
@@ -240,12 +240,12 @@ module chg_adapt_hold #(
 
   // The result stays within C + 2 bits. abs(corr) + abs(alt_corr) is at
   // most the largest change of one lane plus 2, so below 2^C + 2.
-  logic              held_valid;
-  logic              held_write;
-  logic              held_last;
-  logic [LANE_W-1:0] held_lane;
-  value_t            held_value [FIELDS];
-  coef_t             shadow_coef[FIELDS];
+  logic                held_valid;
+  logic                held_write;
+  logic                held_last;
+  logic   [LANE_W-1:0] held_lane;
+  value_t              held_value [FIELDS];
+  coef_t               shadow_coef[FIELDS];
 
   assign shadow_coef[chg_pkg::FIELD_K] = shadow[issue_lane].k;
   assign shadow_coef[chg_pkg::FIELD_G] = shadow[issue_lane].g;
@@ -315,7 +315,9 @@ module chg_adapt_hold #(
 
   a_pass_length :
   assert property (@(posedge clk) disable iff (check_off)
-                   change_valid && change_last |-> ##(chg_pkg::hold_len(CFG)) hold_last)
+                   change_valid && change_last |-> ##(chg_pkg::hold_len(
+      CFG
+  )) hold_last)
   else $error("chg_adapt_hold: hold pass of the wrong length");
 
   a_alt_carry_range :

@@ -6,25 +6,25 @@ module chg_adapt_step #(
     parameter chg_pkg::chg_cfg_t CFG   = chg_pkg::CFG_DEFAULT,
     parameter type               err_t = logic
 ) (
-    input  logic                                                               clk,
-    input  logic                                                               rst_n,
-    input  err_t                                                               err,
-    input  logic                                                               qualified,
-    input  logic        [chg_pkg::NUM_FIELDS-1:0]                              frozen,
-    input  logic        [chg_pkg::NUM_FIELDS-1:0][chg_pkg::STEP_SHIFT_W-1:0] shift,
-    input  logic                                                               magnitude,
-    input  logic        [chg_pkg::NUM_FIELDS-1:0][         chg_pkg::Q_W-1:0] q_min,
-    input  logic        [chg_pkg::NUM_FIELDS-1:0][         chg_pkg::Q_W-1:0] q_max,
-    input  logic        [       chg_pkg::RUN_W-1:0]                            up_run,
-    input  logic                                                               load,
-    input  logic        [chg_pkg::NUM_FIELDS-1:0][         chg_pkg::Q_W-1:0] q_load,
-    output logic                                                               step_valid,
-    output logic                                                               step_write,
-    output logic                                                               step_last,
-    output logic        [chg_pkg::lane_bits(CFG)-1:0]                          step_lane,
-    output logic        [chg_pkg::NUM_FIELDS-1:0]                              step_skip,
-    output logic        [chg_pkg::NUM_FIELDS-1:0]                              step_down,
-    output logic        [chg_pkg::NUM_FIELDS-1:0][           CFG.coef_w-2:0] step_size
+    input  logic                                                          clk,
+    input  logic                                                          rst_n,
+    input  err_t                                                          err,
+    input  logic                                                          qualified,
+    input  logic [    chg_pkg::NUM_FIELDS-1:0]                            frozen,
+    input  logic [    chg_pkg::NUM_FIELDS-1:0][chg_pkg::STEP_SHIFT_W-1:0] shift,
+    input  logic                                                          magnitude,
+    input  logic [    chg_pkg::NUM_FIELDS-1:0][         chg_pkg::Q_W-1:0] q_min,
+    input  logic [    chg_pkg::NUM_FIELDS-1:0][         chg_pkg::Q_W-1:0] q_max,
+    input  logic [         chg_pkg::RUN_W-1:0]                            up_run,
+    input  logic                                                          load,
+    input  logic [    chg_pkg::NUM_FIELDS-1:0][         chg_pkg::Q_W-1:0] q_load,
+    output logic                                                          step_valid,
+    output logic                                                          step_write,
+    output logic                                                          step_last,
+    output logic [chg_pkg::lane_bits(CFG)-1:0]                            step_lane,
+    output logic [    chg_pkg::NUM_FIELDS-1:0]                            step_skip,
+    output logic [    chg_pkg::NUM_FIELDS-1:0]                            step_down,
+    output logic [    chg_pkg::NUM_FIELDS-1:0][           CFG.coef_w-2:0] step_size
 );
 
   localparam int LANES = CFG.lanes;
@@ -59,30 +59,30 @@ module chg_adapt_step #(
 
   assign run_limit = (up_run == '0) ? RUN_ONE : {1'b0, up_run};
 
-  logic [LANES-1:0][FIELDS-1:0][  Q_W-1:0] state_q;
-  logic [LANES-1:0][FIELDS-1:0]            state_down;
-  logic [LANES-1:0][FIELDS-1:0]            state_known;
-  logic [LANES-1:0][FIELDS-1:0][RUN_W-1:0] state_run;
+  logic  [ LANES-1:0][FIELDS-1:0][  Q_W-1:0] state_q;
+  logic  [ LANES-1:0][FIELDS-1:0]            state_down;
+  logic  [ LANES-1:0][FIELDS-1:0]            state_known;
+  logic  [ LANES-1:0][FIELDS-1:0][RUN_W-1:0] state_run;
 
-  grad_t              error_in   [FIELDS];
-  logic               error_neg  [FIELDS];
-  logic  [GRAD_W-1:0] error_size [FIELDS];
-  logic               lead_found [FIELDS];
-  logic  [ POS_W-1:0] lead       [FIELDS];
-  logic               move_down  [FIELDS];
-  logic               skip       [FIELDS];
-  logic               update     [FIELDS];
-  logic  [   Q_W-1:0] q_old      [FIELDS];
-  logic  [   Q_W-1:0] q_base     [FIELDS];
-  logic               q_up       [FIELDS];
-  logic               q_down     [FIELDS];
-  logic  [   Q_W-1:0] q_new      [FIELDS];
-  logic               last_down  [FIELDS];
-  logic               last_known [FIELDS];
-  logic  [   RUN_W:0] run_inc    [FIELDS];
-  logic               lower      [FIELDS];
-  logic               raise      [FIELDS];
-  logic  [ RUN_W-1:0] run_new    [FIELDS];
+  grad_t                                     error_in    [FIELDS];
+  logic                                      error_neg   [FIELDS];
+  logic  [GRAD_W-1:0]                        error_size  [FIELDS];
+  logic                                      lead_found  [FIELDS];
+  logic  [ POS_W-1:0]                        lead        [FIELDS];
+  logic                                      move_down   [FIELDS];
+  logic                                      skip        [FIELDS];
+  logic                                      update      [FIELDS];
+  logic  [   Q_W-1:0]                        q_old       [FIELDS];
+  logic  [   Q_W-1:0]                        q_base      [FIELDS];
+  logic                                      q_up        [FIELDS];
+  logic                                      q_down      [FIELDS];
+  logic  [   Q_W-1:0]                        q_new       [FIELDS];
+  logic                                      last_down   [FIELDS];
+  logic                                      last_known  [FIELDS];
+  logic  [   RUN_W:0]                        run_inc     [FIELDS];
+  logic                                      lower       [FIELDS];
+  logic                                      raise       [FIELDS];
+  logic  [ RUN_W-1:0]                        run_new     [FIELDS];
 
   assign error_in[chg_pkg::FIELD_K] = grad_t'(err.e_k);
   assign error_in[chg_pkg::FIELD_G] = grad_t'(err.e_g);
@@ -122,16 +122,16 @@ module chg_adapt_step #(
       end else begin
         q_base[field] = q_old[field];
       end
-      last_down[field]  = state_down[err.lane][field];
+      last_down[field] = state_down[err.lane][field];
       last_known[field] = state_known[err.lane][field];
-      run_inc[field]    = {1'b0, state_run[err.lane][field]} + RUN_ONE;
+      run_inc[field] = {1'b0, state_run[err.lane][field]} + RUN_ONE;
 
       lower[field] = last_known[field] && (move_down[field] != last_down[field]);
       raise[field] = last_known[field] && (move_down[field] == last_down[field])
           && (run_inc[field] >= run_limit);
 
       // a smaller step is a lower q in sign mode and a larger shift in magnitude mode
-      q_up[field]   = magnitude ? lower[field] : raise[field];
+      q_up[field] = magnitude ? lower[field] : raise[field];
       q_down[field] = magnitude ? raise[field] : lower[field];
 
       if (q_down[field]) begin
@@ -194,11 +194,11 @@ module chg_adapt_step #(
   logic              s1_write;
   logic              s1_last;
   logic [LANE_W-1:0] s1_lane;
-  logic              s1_skip [FIELDS];
-  logic              s1_down [FIELDS];
-  logic [   Q_W-1:0] s1_q    [FIELDS];
-  logic [GRAD_W-1:0] s1_size [FIELDS];
-  logic [ POS_W-1:0] s1_lead [FIELDS];
+  logic              s1_skip  [FIELDS];
+  logic              s1_down  [FIELDS];
+  logic [   Q_W-1:0] s1_q     [FIELDS];
+  logic [GRAD_W-1:0] s1_size  [FIELDS];
+  logic [ POS_W-1:0] s1_lead  [FIELDS];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -369,7 +369,9 @@ module chg_adapt_step #(
     a_size_power :
     assert property (@(posedge clk) disable iff (check_off)
                      step_valid && !step_skip[field] && !(magnitude && field != chg_pkg::FIELD_K)
-                     |-> $onehot(step_size[field]))
+                     |-> $onehot(
+        step_size[field]
+    ))
     else $error("chg_adapt_step: sign-mode step not a power of two");
 
     // the truncated error below the top step is exact, never a bit short

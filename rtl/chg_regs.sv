@@ -708,7 +708,7 @@ module chg_regs #(
       SEL_CLIP_LIMIT:                                  read_data = REG_W'(qual_q.clip_limit);
       SEL_GUARD: begin
         read_data[GUARD_REVERT_COUNT_LSB+:$bits(qual_q.revert_count)] = qual_q.revert_count;
-        read_data[GUARD_ACQ_UPDATES_LSB+:$bits(qual_q.acq_updates)] = qual_q.acq_updates;
+        read_data[GUARD_ACQ_UPDATES_LSB+:$bits(qual_q.acq_updates)]   = qual_q.acq_updates;
       end
       SEL_FREEZE: begin
         read_data[FREEZE_B_DET_SHIFT_LSB+:SHIFT_W]  = qual_q.b_det_shift;

@@ -92,42 +92,42 @@ module chg_regs_events #(
   // latest verdict
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      verdict_qualified_q  <= 1'b0;
-      verdict_reasons_q    <= '0;
-      verdict_b_freeze_q   <= 1'b0;
-      verdict_s_freeze_q   <= 1'b0;
-      verdict_alt_hold_q   <= 1'b0;
+      verdict_qualified_q <= 1'b0;
+      verdict_reasons_q   <= '0;
+      verdict_b_freeze_q  <= 1'b0;
+      verdict_s_freeze_q  <= 1'b0;
+      verdict_alt_hold_q  <= 1'b0;
     end else if (verdict.valid) begin
-      verdict_qualified_q  <= verdict.qualified;
-      verdict_reasons_q    <= verdict.reasons;
-      verdict_b_freeze_q   <= verdict.b_freeze;
-      verdict_s_freeze_q   <= verdict.s_freeze;
-      verdict_alt_hold_q   <= verdict.b_alt_hold;
+      verdict_qualified_q <= verdict.qualified;
+      verdict_reasons_q   <= verdict.reasons;
+      verdict_b_freeze_q  <= verdict.b_freeze;
+      verdict_s_freeze_q  <= verdict.s_freeze;
+      verdict_alt_hold_q  <= verdict.b_alt_hold;
     end
   end
 
   // decided block
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      shown_reasons_q    <= '0;
-      shown_qualified_q  <= 1'b0;
-      shown_b_freeze_q   <= 1'b0;
-      shown_s_freeze_q   <= 1'b0;
-      shown_alt_hold_q   <= 1'b0;
-      shown_good_q       <= 1'b0;
-      shown_revert_q     <= 1'b0;
-      shown_valid_q      <= 1'b0;
-      metric_q           <= '0;
+      shown_reasons_q   <= '0;
+      shown_qualified_q <= 1'b0;
+      shown_b_freeze_q  <= 1'b0;
+      shown_s_freeze_q  <= 1'b0;
+      shown_alt_hold_q  <= 1'b0;
+      shown_good_q      <= 1'b0;
+      shown_revert_q    <= 1'b0;
+      shown_valid_q     <= 1'b0;
+      metric_q          <= '0;
     end else if (decision.valid) begin
-      shown_reasons_q    <= verdict_reasons_q;
-      shown_qualified_q  <= verdict_qualified_q;
-      shown_b_freeze_q   <= verdict_b_freeze_q;
-      shown_s_freeze_q   <= verdict_s_freeze_q;
-      shown_alt_hold_q   <= verdict_alt_hold_q;
-      shown_good_q       <= decision.good;
-      shown_revert_q     <= decision.revert;
-      shown_valid_q      <= 1'b1;
-      metric_q           <= metric_clipped;
+      shown_reasons_q   <= verdict_reasons_q;
+      shown_qualified_q <= verdict_qualified_q;
+      shown_b_freeze_q  <= verdict_b_freeze_q;
+      shown_s_freeze_q  <= verdict_s_freeze_q;
+      shown_alt_hold_q  <= verdict_alt_hold_q;
+      shown_good_q      <= decision.good;
+      shown_revert_q    <= decision.revert;
+      shown_valid_q     <= 1'b1;
+      metric_q          <= metric_clipped;
     end
   end
 
