@@ -207,6 +207,8 @@ module chg_adapt_tb #(
   int     frozen_skips[4];
   int     alt_corrections;
   int     alt_blocks;
+  int     carry_restores;
+  int     alt_restores;
 
   // ==========================================================================
   // Field access
@@ -372,6 +374,10 @@ module chg_adapt_tb #(
       model_bad_run = 0;
       model_updates = 0;
       shadow_value  = good_value;
+      if (hold_carry != good_carry)
+        carry_restores++;
+      if (alt_carry != good_alt_carry)
+        alt_restores++;
       hold_carry    = good_carry;
       alt_carry     = good_alt_carry;
       if (model_gear == 1)
@@ -988,6 +994,46 @@ module chg_adapt_tb #(
     end
   endtask
 
+  // Sign mode with every step exponent held at 10 and lanes spread around
+  // their average by up to 700 LSB. Each lane sees the error of its distance
+  // d from the average, truncated toward zero, as 16 d for the taps with a
+  // step shift of 4 and as -2 d for K, so the cap limits every step to
+  // 2^L(d). Returns the number of lane pairs on either side of the average
+  // whose order the block reversed.
+  task automatic closing_lanes(output int passed);
+    loop_settings(3, 0);
+    for (int index = 0; index < 2; index++)
+      for (int field = 0; field < 4; field++)
+        gear_cfg[index].step[field] = '{q_min: 5'd10, q_max: 5'd10, q_init: 5'd10};
+    for (int lane = 0; lane < L; lane++)
+      for (int field = 0; field < 4; field++)
+        set_field(active, lane, field, int'($urandom_range(1400)) - 700);
+    gap(2);
+    pulse_commit();
+    passed = 0;
+    for (int index = 0; index < LOOP_RUN; index++) begin
+      int distance[MAX_LANES][4];
+      for (int field = 0; field < 4; field++) begin
+        real average = real'(field_sum(field)) / L;
+        block_shift[field] = field == FIELD_K ? 0 : 4;
+        for (int lane = 0; lane < L; lane++) begin
+          distance[lane][field] = $rtoi(real'(coef_field(active[lane], field)) - average);
+          block_error[lane][field] = field == FIELD_K ? -2 * distance[lane][field]
+                                                      : 16 * distance[lane][field];
+        end
+      end
+      gap(3);
+      run_block(0);
+      for (int upper = 0; upper < L; upper++)
+        for (int lower = 0; lower < L; lower++)
+          for (int field = 0; field < 4; field++)
+            if (distance[upper][field] > 0 && distance[lower][field] < 0
+                && written[upper][field] < written[lower][field])
+              passed++;
+      land_swap();
+    end
+  endtask
+
   // Lane 0 starts DELTA above the others and every lane sees the error of
   // its distance from the all-lane average, as with a converter without
   // mismatch. Returns the largest move of the other lanes' mean over the
@@ -1189,6 +1235,7 @@ module chg_adapt_tb #(
     int    drifted_sign, drifted_magnitude, alternated_sign, alternated_magnitude;
     real   moved_sign, moved_magnitude, outlier_bound, overshoot_sign, overshoot_magnitude;
     int    findings;
+    int    passed_lanes;
     int    start_seen, start_designed, walked, walk_reverts, settle_sign, settle_magnitude;
 
     if (!$value$plusargs("seed_name=%s", seed_name))
@@ -1224,6 +1271,7 @@ module chg_adapt_tb #(
     common_mode(1'b1, 1'b1, alternated_magnitude);
     outlier(1'b0, moved_sign, outlier_bound, overshoot_sign);
     outlier(1'b1, moved_magnitude, outlier_bound, overshoot_magnitude);
+    closing_lanes(passed_lanes);
     lowered_limit(tracking_before, tracking_after);
     magnitude_start(start_seen, start_designed);
     revert_walk(walked, walk_reverts);
@@ -1248,6 +1296,8 @@ module chg_adapt_tb #(
     $display("outlier: other lanes' mean moved %.2f and %.2f LSB (sign, magnitude), bound %.2f, overshoot %.2f and %.2f",
              moved_sign, moved_magnitude, outlier_bound, overshoot_sign, overshoot_magnitude);
 
+    $display("closing lanes: %0d lane pairs passed each other, %0d reverts restored a carry, %0d an alternating carry",
+             passed_lanes, carry_restores, alt_restores);
     $display("magnitude start: first K step %0d, expected %0d", start_seen, start_designed);
     $display("revert walk: %0d of %0d reverts left the lane sum beyond LANES/2", walked, walk_reverts);
     $display("clamped lane: settled in %0d and %0d blocks (sign, magnitude), limit %0d",
@@ -1293,6 +1343,14 @@ module chg_adapt_tb #(
           findings++;
         end
       end
+    end
+    if (passed_lanes != 0) begin
+      $display("ERROR closing lanes: two lanes closing on each other passed in one block");
+      findings++;
+    end
+    if (carry_restores == 0 || alt_restores == 0) begin
+      $display("ERROR revert: no revert loaded a carry that differed from the current one");
+      findings++;
     end
     if (frozen_skips[FIELD_S] == 0 || frozen_skips[FIELD_B] == 0) begin
       $display("ERROR step forms: no S or B update skipped for a freeze");
