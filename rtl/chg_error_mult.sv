@@ -65,14 +65,18 @@ module chg_error_mult #(
     high_high_q <= a_high * b_high;
   end
 
-  // the outer products side by side, the cross products at their weights
+  // The cross products start SPLIT bits up, so the low SPLIT bits of the
+  // product are those of the outer products and only the rest is added.
+  localparam int SPLIT = (A_LOW_W < B_LOW_W) ? A_LOW_W : B_LOW_W;
+  localparam int TOP_W = PRODUCT_W - SPLIT;
+
   logic signed [PRODUCT_W-1:0] outer;
-  logic signed [PRODUCT_W-1:0] high_low_term;
-  logic signed [PRODUCT_W-1:0] low_high_term;
+  logic signed [    TOP_W-1:0] high_low_term;
+  logic signed [    TOP_W-1:0] low_high_term;
 
   assign outer         = {high_high_q, low_low_q};
-  assign high_low_term = PRODUCT_W'(high_low_q) <<< A_LOW_W;
-  assign low_high_term = PRODUCT_W'(low_high_q) <<< B_LOW_W;
+  assign high_low_term = TOP_W'(high_low_q) <<< (A_LOW_W - SPLIT);
+  assign low_high_term = TOP_W'(low_high_q) <<< (B_LOW_W - SPLIT);
 
   // ==========================================================================
   // Sum
@@ -82,17 +86,17 @@ module chg_error_mult #(
 
   if (LATENCY == 2) begin : g_one_add
     always_ff @(posedge clk) begin
-      product_q <= outer + high_low_term + low_high_term;
+      product_q <= {outer[PRODUCT_W-1:SPLIT] + high_low_term + low_high_term, outer[SPLIT-1:0]};
     end
   end else begin : g_two_adds
     // Wide products take the cross terms in a stage of their own.
     logic signed [PRODUCT_W-1:0] outer_q;
-    logic signed [PRODUCT_W-1:0] cross_q;
+    logic signed [    TOP_W-1:0] cross_q;
 
     always_ff @(posedge clk) begin
       outer_q   <= outer;
       cross_q   <= high_low_term + low_high_term;
-      product_q <= outer_q + cross_q;
+      product_q <= {outer_q[PRODUCT_W-1:SPLIT] + cross_q, outer_q[SPLIT-1:0]};
     end
   end
 
