@@ -61,18 +61,10 @@ module chg_error #(
   localparam int X_W = max_of(CROSS_W + 1, C2_W + LB + 1) + 1;
   localparam int P_POS_W = $clog2(FRONT_W);
 
-  // normalized values and products; u and v add two lane values and twice
-  // a lane average, so they take two bits over a lane value
+  // normalized values; u and v add two lane values and twice a lane
+  // average, so they take two bits over a lane value
   localparam int NORM_W = max_of(max_of(FRONT_W + 2, X_W - LB), MEAN_W + 1);
   localparam int AMOUNT_W = $clog2(NORM_W + EF + 1);
-  localparam int PRODUCT_W = WW + EW;
-  localparam int DIFF_W = PRODUCT_W + 1;
-  localparam int TRUNC_W = DIFF_W - EF;
-  localparam int TERM_W = PRODUCT_W - EF;
-  localparam int GRAD_SUM_W = TERM_W + 2;
-
-  localparam logic signed [TRUNC_W-1:0] E_LIMIT = TRUNC_W'((64'sd1 <<< (EW - 1)) - 1);
-  localparam logic signed [GRAD_SUM_W-1:0] G_LIMIT = GRAD_SUM_W'((64'sd1 <<< (GW - 1)) - 1);
 
   typedef logic signed [NORM_W-1:0] norm_value_t;
   typedef logic [AMOUNT_W-1:0] norm_amount_t;
@@ -557,25 +549,15 @@ module chg_error #(
   );
 
   // ==========================================================================
-  // Pass 2 multipliers
+  // Pass 2 errors
   // ==========================================================================
 
-  // R0*s, R1*h and the three terms of e_b, one lane per step
-  localparam int MULTS = 5;
-  localparam int MULT_SKEW = 0;
-  localparam int MULT_NEIGHBOR = 1;
-  localparam int MULT_POWER = 2;
-  localparam int MULT_PAIR = 3;
-  localparam int MULT_FAR = 4;
-
-  logic signed [       EW-1:0] e_g_q;
-  logic signed [       EW-1:0] s_q;
-  logic signed [       EW-1:0] u_q;
-  logic signed [       EW-1:0] v_q;
-  logic signed [       WW-1:0] weight   [MULTS];
-  logic signed [       EW-1:0] operand  [MULTS];
-  logic                        out_valid[MULTS];
-  logic signed [PRODUCT_W-1:0] product  [MULTS];
+  logic signed [EW-1:0] e_g_q;
+  logic signed [EW-1:0] s_q;
+  logic signed [EW-1:0] u_q;
+  logic signed [EW-1:0] v_q;
+  logic signed [EW-1:0] e_s_value;
+  logic signed [GW-1:0] e_b_value;
 
   // e_g, s, u and v wait a step for h
   always_ff @(posedge clk) begin
@@ -585,36 +567,25 @@ module chg_error #(
     v_q   <= norm_result[NORM_V];
   end
 
-  assign weight[MULT_SKEW]      = WW'(r0);
-  assign operand[MULT_SKEW]     = s_q;
-  assign weight[MULT_NEIGHBOR]  = WW'(r1);
-  assign operand[MULT_NEIGHBOR] = norm_result[NORM_H];
-  assign weight[MULT_POWER]     = w_bp;
-  assign operand[MULT_POWER]    = e_g_q;
-  assign weight[MULT_PAIR]      = w_b1;
-  assign operand[MULT_PAIR]     = u_q;
-  assign weight[MULT_FAR]       = w_bd;
-  assign operand[MULT_FAR]      = v_q;
-
-  for (genvar index = 0; index < MULTS; index++) begin : g_mult
-    chg_error_mult #(
-      .A_W    (WW),
-      .B_W    (EW),
-      .LATENCY(2)
-    ) u_mult (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (pass2_mult),
-      .a        (weight[index]),
-      .b        (operand[index]),
-      .out_valid(out_valid[index]),
-      .product  (product[index])
-    );
-  end
-
-  // ==========================================================================
-  // Pass 2 errors
-  // ==========================================================================
+  chg_error_pass2 #(
+    .CFG(CFG)
+  ) u_pass2 (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .r0      (r0),
+    .r1      (r1),
+    .w_bp    (w_bp),
+    .w_b1    (w_b1),
+    .w_bd    (w_bd),
+    .in_valid(pass2_mult),
+    .s       (s_q),
+    .h       (norm_result[NORM_H]),
+    .e_g     (e_g_q),
+    .u       (u_q),
+    .v       (v_q),
+    .e_s     (e_s_value),
+    .e_b     (e_b_value)
+  );
 
   // e_k and e_g wait for e_s and e_b
   logic signed [EW-1:0] e_k_delay[  MULT_IN:ERR_STAGE-1];
@@ -628,72 +599,6 @@ module chg_error #(
     end
     for (int stage = MULT_IN + 2; stage < ERR_STAGE; stage++) begin
       e_g_delay[stage] <= e_g_delay[stage-1];
-    end
-  end
-
-  // e_s = R0*s - (R1*h >>> 1), truncated by EF. The difference is split at
-  // EF, where it is also truncated. The high part less the borrow of the low
-  // part is the floor of the quotient, and a negative quotient with nonzero
-  // low bits is rounded up toward zero.
-  logic signed [PRODUCT_W-1:0] skew_minuend;
-  logic signed [PRODUCT_W-1:0] skew_subtrahend;
-  logic        [         EF:0] skew_low_q;
-  logic signed [  TRUNC_W-1:0] skew_high_q;
-  logic signed [  TRUNC_W-1:0] skew_floor_q;
-  logic                        skew_sticky_q;
-  logic                        skew_round;
-  logic signed [       EW-1:0] e_s_value;
-
-  assign skew_minuend    = product[MULT_SKEW];
-  assign skew_subtrahend = product[MULT_NEIGHBOR] >>> 1;
-
-  always_ff @(posedge clk) begin
-    skew_low_q    <= {1'b0, skew_minuend[EF-1:0]} - {1'b0, skew_subtrahend[EF-1:0]};
-    skew_high_q   <= TRUNC_W'(skew_minuend >>> EF) - TRUNC_W'(skew_subtrahend >>> EF);
-    skew_floor_q  <= skew_high_q - TRUNC_W'(skew_low_q[EF]);
-    skew_sticky_q <= |skew_low_q[EF-1:0];
-  end
-
-  // Saturation is decided on the floor, so it runs beside the rounding. A
-  // floor of -E_LIMIT - 1 rounds up at most to -E_LIMIT, the saturated value.
-  always_comb begin
-    skew_round = skew_floor_q[TRUNC_W-1] && skew_sticky_q;
-    if (skew_floor_q > E_LIMIT) begin
-      e_s_value = EW'(E_LIMIT);
-    end else if (skew_floor_q < -E_LIMIT) begin
-      e_s_value = EW'(-E_LIMIT);
-    end else begin
-      e_s_value = EW'(skew_floor_q) + EW'(skew_round);
-    end
-  end
-
-  // e_b: each term truncated toward zero on its own, as a floor and a
-  // round-up bit, then the three added and saturated to GW bits
-  localparam int TERMS = 3;
-
-  logic signed [    TERM_W-1:0] term_floor_q[TERMS];
-  logic        [     TERMS-1:0] term_round_q;
-  logic signed [GRAD_SUM_W-1:0] grad_sum_q;
-  logic signed [        GW-1:0] e_b_value;
-
-  always_ff @(posedge clk) begin
-    for (int index = 0; index < TERMS; index++) begin
-      term_floor_q[index] <= TERM_W'(product[MULT_POWER+index] >>> EF);
-      term_round_q[index] <= product[MULT_POWER+index][PRODUCT_W-1]
-          && |product[MULT_POWER+index][EF-1:0];
-    end
-    grad_sum_q <= GRAD_SUM_W'(term_floor_q[0]) + GRAD_SUM_W'(term_floor_q[1])
-        + GRAD_SUM_W'(term_floor_q[2]) + GRAD_SUM_W'(term_round_q[0])
-        + GRAD_SUM_W'(term_round_q[1]) + GRAD_SUM_W'(term_round_q[2]);
-  end
-
-  always_comb begin
-    if (grad_sum_q > G_LIMIT) begin
-      e_b_value = GW'(G_LIMIT);
-    end else if (grad_sum_q < -G_LIMIT) begin
-      e_b_value = GW'(-G_LIMIT);
-    end else begin
-      e_b_value = GW'(grad_sum_q);
     end
   end
 
@@ -737,7 +642,10 @@ module chg_error #(
   localparam int LAST_ERROR_STEP = PASS2_STEP + LANES - 1 + ERR_STAGE;
   localparam int HOLD_MARGIN = LANES + 10;
 
-  if (PASS2_STEP + F7 <= NORMED_STEP || LAST_ERROR_STEP > LAST_STEP - HOLD_MARGIN)
+  localparam int PASS2_LATENCY = 4;
+
+  if (PASS2_STEP + F7 <= NORMED_STEP || LAST_ERROR_STEP > LAST_STEP - HOLD_MARGIN
+      || MULT_IN + PASS2_LATENCY != ERR_STAGE - 1)
   begin : g_schedule_check
     $error("chg_error: pass 2 does not fit the sequence");
   end
@@ -833,15 +741,12 @@ module chg_error #(
   else $error("chg_error: pass 1 and pass 2 meet on a shared normalizer");
 
   localparam int F8 = F7 + 1;
-  localparam int PRODUCT_STAGE = MULT_IN + 2;
 
   logic pass2_f8;
   logic pass2_norm;
-  logic pass2_product;
 
-  assign pass2_f8      = stage_tag[F8].valid && stage_tag[F8].pass2;
-  assign pass2_norm    = stage_tag[NORM_OUT].valid && stage_tag[NORM_OUT].pass2;
-  assign pass2_product = stage_tag[PRODUCT_STAGE].valid && stage_tag[PRODUCT_STAGE].pass2;
+  assign pass2_f8   = stage_tag[F8].valid && stage_tag[F8].pass2;
+  assign pass2_norm = stage_tag[NORM_OUT].valid && stage_tag[NORM_OUT].pass2;
 
   // split input sums against a single adder, two steps on
   for (genvar index = 0; index < NORMS; index++) begin : g_norm_check
@@ -927,61 +832,6 @@ module chg_error #(
         == '0)
     else $error("chg_error: h nonzero with two lanes");
   end
-
-  for (genvar index = 0; index < MULTS; index++) begin : g_mult_check
-    a_mult_valid :
-    assert property (@(posedge clk) disable iff (check_off) out_valid[index] == pass2_product)
-    else $error("chg_error: multiplier out of step with the schedule");
-  end
-
-  // e_s and e_b written as in the specification, against the split forms
-  function automatic logic signed [DIFF_W:0] toward_zero(logic signed [DIFF_W:0] value, int shift);
-    logic signed [DIFF_W:0] magnitude;
-    logic signed [DIFF_W:0] quotient;
-    magnitude = (value < 0) ? -value : value;
-    quotient  = magnitude >>> shift;
-    return (value < 0) ? -quotient : quotient;
-  endfunction
-
-  function automatic logic signed [DIFF_W:0] limit_to(logic signed [DIFF_W:0] value, int bits);
-    logic signed [DIFF_W:0] limit;
-    limit = ((DIFF_W + 1)'(1) <<< (bits - 1)) - 1'b1;
-    if (value > limit) begin
-      return limit;
-    end else if (value < -limit) begin
-      return -limit;
-    end
-    return value;
-  endfunction
-
-  logic signed [DIFF_W:0] skew_check;
-  logic signed [DIFF_W:0] grad_check;
-  logic signed [DIFF_W:0] skew_check_q;
-  logic signed [DIFF_W:0] skew_check_qq;
-  logic signed [DIFF_W:0] grad_check_q;
-  logic signed [DIFF_W:0] grad_check_qq;
-
-  always_comb begin
-    skew_check = limit_to(toward_zero((DIFF_W + 1)'(product[MULT_SKEW])
-        - ((DIFF_W + 1)'(product[MULT_NEIGHBOR]) >>> 1), EF), EW);
-    grad_check = '0;
-    for (int index = 0; index < TERMS; index++) begin
-      grad_check += toward_zero((DIFF_W + 1)'(product[MULT_POWER+index]), EF);
-    end
-    grad_check = limit_to(grad_check, GW);
-  end
-
-  always_ff @(posedge clk) begin
-    skew_check_q  <= skew_check;
-    skew_check_qq <= skew_check_q;
-    grad_check_q  <= grad_check;
-    grad_check_qq <= grad_check_q;
-  end
-
-  a_error_value :
-  assert property (@(posedge clk) disable iff (check_off) pass2_err |-> (DIFF_W + 1)'(e_s_value)
-      == skew_check_qq && (DIFF_W + 1)'(e_b_value) == grad_check_qq)
-  else $error("chg_error: split truncation of an error is wrong");
 `endif
 
 endmodule

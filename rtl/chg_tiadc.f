@@ -15,6 +15,7 @@ rtl/chg_error_norm.sv
 rtl/chg_error_mult.sv
 rtl/chg_error_front.sv
 rtl/chg_error_figures.sv
+rtl/chg_error_pass2.sv
 rtl/chg_error_qual.sv
 rtl/chg_error.sv
 rtl/chg_adapt_hold.sv
