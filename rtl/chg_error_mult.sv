@@ -89,14 +89,24 @@ module chg_error_mult #(
       product_q <= {outer[PRODUCT_W-1:SPLIT] + high_low_term + low_high_term, outer[SPLIT-1:0]};
     end
   end else begin : g_two_adds
-    // Wide products take the cross terms in a stage of their own.
-    logic signed [PRODUCT_W-1:0] outer_q;
-    logic signed [    TOP_W-1:0] cross_q;
+    // Wide products add the upper bits in halves over two stages, with the
+    // carry of the low half registered, to keep the carry chains within one
+    // clock.
+    localparam int LOW_SUM_W = TOP_W / 2;
+    localparam int HIGH_SUM_W = TOP_W - LOW_SUM_W;
+
+    logic [ LOW_SUM_W+1:0] low_q;
+    logic [HIGH_SUM_W-1:0] high_q;
+    logic [     SPLIT-1:0] bottom_q;
 
     always_ff @(posedge clk) begin
-      outer_q   <= outer;
-      cross_q   <= high_low_term + low_high_term;
-      product_q <= {outer_q[PRODUCT_W-1:SPLIT] + cross_q, outer_q[SPLIT-1:0]};
+      low_q <= (LOW_SUM_W + 2)'(outer[SPLIT+LOW_SUM_W-1:SPLIT])
+          + (LOW_SUM_W + 2)'(high_low_term[LOW_SUM_W-1:0])
+          + (LOW_SUM_W + 2)'(low_high_term[LOW_SUM_W-1:0]);
+      high_q <= outer[PRODUCT_W-1:SPLIT+LOW_SUM_W] + high_low_term[TOP_W-1:LOW_SUM_W]
+          + low_high_term[TOP_W-1:LOW_SUM_W];
+      bottom_q  <= outer[SPLIT-1:0];
+      product_q <= {high_q + HIGH_SUM_W'(low_q[LOW_SUM_W+1:LOW_SUM_W]), low_q[LOW_SUM_W-1:0], bottom_q};
     end
   end
 
