@@ -76,7 +76,7 @@ module chg_error #(
   // Pass 1 issues lanes at steps 0 to LANES-1. The figures take the
   // normalized correlations at NORMED_STEP and are done FIGURES_DONE steps
   // later, and pass 2 starts so that its first error follows the verdict.
-  localparam int FIGURES_DONE = 27;
+  localparam int FIGURES_DONE = 29;
   localparam int SPREAD_STEP = LANES + 4;
   localparam int SUMS_STEP = LANES + 5;
   localparam int FIGURE_STEP = SUMS_STEP + 1;

@@ -53,7 +53,7 @@ module chg_error_figures #(
   localparam int FACTOR_W = H_W;
   localparam int PRODUCT_W = 2 * FACTOR_W;
   localparam int FLOOR_W = PRODUCT_W - EF;
-  localparam int MULT_LATENCY = 3;
+  localparam int MULT_LATENCY = 4;
   localparam int TERM_W = PW + 1;
 
   localparam int R_SHIFT_G = 5;
