@@ -461,6 +461,20 @@ module chg_error #(
   // Qualifier and pass 1 figures
   // ==========================================================================
 
+  // The settings are copied into the error former a clock before use. They
+  // fan out from the register file to every shifter of the qualifier and
+  // the figures, and the copy keeps that load off the timed paths. A write
+  // that acts by the end of the snap_valid cycle still applies.
+  chg_pkg::qual_cfg_t qual_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      qual_q <= chg_pkg::QUAL_RESET;
+    end else begin
+      qual_q <= qual;
+    end
+  end
+
   logic                                    figures_done;
   logic                                    b_freeze;
   logic                                    s_freeze;
@@ -479,10 +493,10 @@ module chg_error #(
   ) u_figures (
     .clk         (clk),
     .rst_n       (rst_n),
-    .b_det_shift (qual.b_det_shift),
-    .b_sens_shift(qual.b_sens_shift),
-    .s_sens_shift(qual.s_sens_shift),
-    .alt_shift   (qual.alt_shift),
+    .b_det_shift (qual_q.b_det_shift),
+    .b_sens_shift(qual_q.b_sens_shift),
+    .s_sens_shift(qual_q.s_sens_shift),
+    .alt_shift   (qual_q.alt_shift),
     .lag_three   (lag_three),
     .p_positive  (p_positive_q),
     .load        (at_normed),
@@ -514,11 +528,11 @@ module chg_error #(
   ) u_qual (
     .clk        (clk),
     .rst_n      (rst_n),
-    .low_power  (qual.low_power),
-    .degen_shift(qual.degen_shift),
-    .coh_shift  (qual.coh_shift),
-    .mean_shift (qual.mean_shift),
-    .clip_limit (qual.clip_limit),
+    .low_power  (qual_q.low_power),
+    .degen_shift(qual_q.degen_shift),
+    .coh_shift  (qual_q.coh_shift),
+    .mean_shift (qual_q.mean_shift),
+    .clip_limit (qual_q.clip_limit),
     .block_log2 (block_log2),
     .enabled    (snap.info.enabled),
     .aborted    (snap.aborted),

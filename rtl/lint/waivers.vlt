@@ -10,6 +10,8 @@ lint_off -rule UNUSEDPARAM  -file "*/chg_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*/chg_pkg.sv"
 
 // The error former reads only the snapshot and qualifier fields of its own
-// step; the sat count and the guard settings are read elsewhere.
+// step, from the settings and from its copy of them; the sat count and the
+// guard settings are read elsewhere.
 lint_off -rule UNUSEDSIGNAL -file "*/chg_error.sv" -match "*'snap'*"
 lint_off -rule UNUSEDSIGNAL -file "*/chg_error.sv" -match "*'qual'*"
+lint_off -rule UNUSEDSIGNAL -file "*/chg_error.sv" -match "*'qual_q'*"
