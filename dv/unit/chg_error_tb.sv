@@ -148,6 +148,7 @@ module chg_error_tb #(
   int     sequences;
   int     qualified_seen;
   int     flag_seen[3][2];
+  int     directed_seen[3][2];
   int     lag_seen[2];
   int     saturated_seen;
   int     reason_seen[NUM_REASONS];
@@ -250,25 +251,29 @@ module chg_error_tb #(
   endfunction
 
   // Fills words 0..words of samples, word `words` being the word after the
-  // window.
-  function automatic void make_samples(kind_t kind, int pattern, int words, bit clean);
+  // window. A directed sequence has a fixed level, no lane mismatch and, for
+  // a tone, the given frequency in cycles per sample. A nonzero split makes
+  // it two tones of half the level, split apart either side of it.
+  function automatic void make_samples(kind_t kind, int pattern, int words, bit directed,
+                                       real tone_frequency, real split);
     bit  noisy     = kind inside {KIND_NOISE, KIND_WHITE, KIND_LOW_BAND};
-    real amplitude = noisy ? 2.0 ** (real'($urandom_range(3, W - 2)) + uniform())
-                           : 2.0 ** (real'($urandom_range(W - 1)) + uniform());
-    real pole      = kind == KIND_WHITE ? 0.0 : kind == KIND_LOW_BAND ? 0.97 : 1.9 * uniform() - 0.95;
-    real frequency = uniform() * 0.5;
-    real phase     = 6.283185307 * uniform();
-    real noise     = (clean || uniform() < 0.5) ? 0.0 : amplitude * uniform() * 0.2;
+    real amplitude = directed ? 2.0 ** (noisy ? W - 5 : W - 2)
+                   : noisy    ? 2.0 ** (real'($urandom_range(3, W - 2)) + uniform())
+                              : 2.0 ** (real'($urandom_range(W - 1)) + uniform());
+    real pole      = kind == KIND_WHITE ? 0.0 : kind == KIND_LOW_BAND ? 0.9 : 1.9 * uniform() - 0.95;
+    real frequency = directed ? tone_frequency : uniform() * 0.5;
+    real phase     = directed ? 0.0 : 6.283185307 * uniform();
+    real noise     = (directed || uniform() < 0.5) ? 0.0 : amplitude * uniform() * 0.2;
     real gain[MAX_LANES];
     real offset[MAX_LANES];
     real state     = 0.0;
     int  level     = $urandom_range(2) == 0 ? int'(SAMPLE_MIN) : int'(SAMPLE_MAX);
 
     for (int m = 0; m < L; m++) begin
-      gain[m]   = clean ? 1.0 : 1.0 + 0.1 * (uniform() - 0.5);
-      offset[m] = (clean || uniform() < 0.5) ? 0.0 : 8.0 * (uniform() - 0.5);
+      gain[m]   = directed ? 1.0 : 1.0 + 0.1 * (uniform() - 0.5);
+      offset[m] = (directed || uniform() < 0.5) ? 0.0 : 8.0 * (uniform() - 0.5);
     end
-    if (!clean && $urandom_range(3) == 0)
+    if (!directed && $urandom_range(3) == 0)
       frequency = real'($urandom_range(L)) / real'(2 * L);
 
     for (int k = 0; k <= words; k++) begin
@@ -280,8 +285,13 @@ module chg_error_tb #(
             samples[k][m] = clip(state * gain[m] + offset[m]);
           end
           KIND_TONE:
-            samples[k][m] = clip(amplitude * gain[m] * $cos(6.283185307 * frequency * instant + phase)
-                                 + noise * gauss() + offset[m]);
+            if (split != 0.0)
+              samples[k][m] = clip(0.5 * amplitude * ($cos(6.283185307 * (frequency - split) * instant)
+                                                      + $cos(6.283185307 * (frequency + split) * instant
+                                                             + phase)));
+            else
+              samples[k][m] = clip(amplitude * gain[m] * $cos(6.283185307 * frequency * instant + phase)
+                                   + noise * gauss() + offset[m]);
           KIND_ZERO, KIND_SPARSE:
             samples[k][m] = 0;
           KIND_DC:
@@ -408,7 +418,9 @@ module chg_error_tb #(
     int    enabled     = $urandom_range(19) != 0;
     int    aborted     = $urandom_range(19) == 0;
     int    d           = L > 2 ? $urandom_range(FAR_LAG_MIN, FAR_LAG_MAX) : FAR_LAG_MIN;
-    bit    clean        = 1'b0;
+    bit    directed    = 1'b0;
+    real   frequency   = 0.0;
+    real   split       = 0.0;
 
     if (kind inside {KIND_NOISE, KIND_WHITE, KIND_LOW_BAND} && $urandom_range(2) == 0)
       n = BLOCK_LOG2_MIN;
@@ -438,31 +450,42 @@ module chg_error_tb #(
         n           = BLOCK_LOG2_MIN;
         period_log2 = BLOCK_LOG2_MIN;
       end
-      // freezes on and off: white noise and single tones freeze B, a low
-      // band freezes S and keeps B, and d = 3 always holds the B pattern
+      // Freezes on and off. Two tones either side of fs/4 show B only
+      // through the pair sums it shares with S, so they freeze B and hold
+      // its alternating pattern. With two lanes the lag-3 sum takes even
+      // samples only and sees such tones, so a tone at fs/4 that leaves
+      // lane 1 at zero stands in for them. The slowest tone of the window
+      // also freezes S, and d = 3 always holds the pattern. A low band
+      // observes both.
       11, 12, 13, 14, 15, 16: begin
-        kind        = index < 13 ? KIND_WHITE : index < 15 ? KIND_LOW_BAND : KIND_TONE;
-        d           = L > 2 && index % 2 == 0 ? FAR_LAG_MAX : FAR_LAG_MIN;
-        clean        = kind == KIND_TONE;
+        kind        = index inside {11, 13} ? KIND_TONE : index inside {12, 14} ? KIND_LOW_BAND
+                                                                              : KIND_WHITE;
+        frequency   = index == 11 ? 0.25 : 1.0 / real'(L << 8);
+        split       = index == 11 && L > 2 ? 1.0 / real'(L << 8) : 0.0;
+        d           = L > 2 && index inside {13, 14, 16} ? FAR_LAG_MAX : FAR_LAG_MIN;
+        directed    = 1'b1;
         enabled     = 1;
         aborted     = 0;
+        n           = 16;
         period_log2 = 8;
       end
       default: ;
     endcase
 
-    make_samples(kind, pattern, 1 << period_log2, clean);
+    make_samples(kind, pattern, 1 << period_log2, directed, frequency, split);
     if (period_log2 < n)
       for (int m = 0; m < L; m++)
         samples[1 << period_log2][m] = samples[0][m];
     make_sums(n, period_log2, d);
 
-    next_qual  = random_qual();
+    next_qual  = directed ? QUAL_RESET : random_qual();
     case ($urandom_range(4))
       0:       clip_count = int'($urandom_range(1 << n));
       1:       clip_count = int'(next_qual.clip_limit) + int'($urandom_range(2)) - 1;
       default: clip_count = 0;
     endcase
+    if (directed)
+      clip_count = 0;
     if (clip_count < 0)
       clip_count = 0;
     if (clip_count > (1 << n))
@@ -578,6 +601,11 @@ module chg_error_tb #(
     for (int index = 0; index < SNAPSHOTS; index++) begin
       prepare(index, next_snap, next_active, next_qual);
       tally(int'(next_snap.info.block_log2), int'(next_snap.far_lag));
+      if (index >= 11 && index <= 16) begin
+        directed_seen[0][expect_verdict[7]]++;
+        directed_seen[1][expect_verdict[8]]++;
+        directed_seen[2][expect_verdict[12]]++;
+      end
 
       // settings change ahead of the snapshot
       active = next_active;
@@ -628,6 +656,10 @@ module chg_error_tb #(
              || flag_seen[1][1] == 0 || flag_seen[2][0] == 0 || flag_seen[2][1] == 0)
       $display("FAIL chg_error_tb seed %s: a freeze flag kept one value over %0d sequences",
                seed_name, sequences);
+    else if (directed_seen[0][0] == 0 || directed_seen[0][1] == 0 || directed_seen[1][0] == 0
+             || directed_seen[1][1] == 0 || directed_seen[2][0] == 0 || directed_seen[2][1] == 0)
+      $display("FAIL chg_error_tb seed %s: a freeze flag kept one value over the directed snapshots",
+               seed_name);
     else if (L > 2 && (lag_seen[0] == 0 || lag_seen[1] == 0))
       $display("FAIL chg_error_tb seed %s: one far lag only over %0d sequences", seed_name, sequences);
     else if (mismatches != 0)
