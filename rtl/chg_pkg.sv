@@ -230,8 +230,8 @@ package chg_pkg;
 
   // Step bounds (q_min, q_max, q_init) of K, G, S and B at C = 18 and eight
   // lanes. Every field moves with the coefficient width of other builds.
-  localparam int STEP_ACQ_BASE[NUM_FIELDS][3] = '{'{2, 12, 8}, '{6, 11, 8}, '{6, 11, 7}, '{0, 3, 0}};
-  localparam int STEP_TRK_BASE[NUM_FIELDS][3] = '{'{0, 2, 2}, '{2, 6, 6}, '{3, 6, 6}, '{0, 0, 0}};
+  localparam int STEP_ACQ_BASE[NUM_FIELDS][3] = '{'{2, 12, 8}, '{6, 11, 8}, '{6, 11, 7}, '{2, 11, 7}};
+  localparam int STEP_TRK_BASE[NUM_FIELDS][3] = '{'{0, 2, 2}, '{2, 6, 6}, '{3, 6, 6}, '{0, 3, 3}};
   localparam int STEP_BASE_COEF_W             = 18;
 
   localparam int ACQ_BLOCK_LOG2_RESET = 14;
@@ -243,8 +243,8 @@ package chg_pkg;
   // Magnitude-mode shift bounds (shift_min, shift_span) for K, G, S and B.
   // The error and the coefficient scale alike with the build, so one set
   // serves every build.
-  localparam int MAG_ACQ_RESET[NUM_FIELDS][2] = '{'{1, 3}, '{5, 7}, '{8, 3}, '{8, 7}};
-  localparam int MAG_TRK_RESET[NUM_FIELDS][2] = '{'{2, 0}, '{13, 0}, '{9, 0}, '{16, 0}};
+  localparam int MAG_ACQ_RESET[NUM_FIELDS][2] = '{'{1, 3}, '{0, 7}, '{0, 7}, '{0, 7}};
+  localparam int MAG_TRK_RESET[NUM_FIELDS][2] = '{'{2, 0}, '{8, 0}, '{7, 0}, '{8, 0}};
 
   function automatic logic [Q_W-1:0] step_limit(chg_cfg_t cfg, int value);
     int limited;
