@@ -14,9 +14,12 @@ rtl/chg_stats.sv
 rtl/chg_error_norm.sv
 rtl/chg_error_mult.sv
 rtl/chg_error_front.sv
+rtl/chg_error_figures.sv
+rtl/chg_error_pass2.sv
 rtl/chg_error_qual.sv
 rtl/chg_error.sv
 rtl/chg_adapt_hold.sv
+rtl/chg_adapt_step.sv
 rtl/chg_adapt.sv
 rtl/chg_guard.sv
 rtl/chg_regs_events.sv
