@@ -344,12 +344,24 @@ module chg_adapt #(
   // Clamps and shadow write (stage 5)
   // ==========================================================================
 
+  function automatic coef_t clamp_of(value_t value, value_t low, value_t high);
+    if (value > high || low > high) begin
+      return coef_t'(high);
+    end else if (value < low) begin
+      return coef_t'(low);
+    end
+    return coef_t'(value);
+  endfunction
+
   // The hold pass shares the clamps, because it never meets a lane update.
-  value_t clamp_in [FIELDS];
+  // The change of a lane update is clamped on its own, to keep the hold
+  // select out of the path into the hold sums.
+  value_t clamp_in  [FIELDS];
   logic   clamp_skip[FIELDS];
-  value_t clamp_min[FIELDS];
-  value_t clamp_max[FIELDS];
-  coef_t  result   [FIELDS];
+  value_t clamp_min [FIELDS];
+  value_t clamp_max [FIELDS];
+  coef_t  result    [FIELDS];
+  coef_t  moved     [FIELDS];
 
   always_comb begin
     for (int field = 0; field < FIELDS; field++) begin
@@ -361,17 +373,18 @@ module chg_adapt #(
       // a skipped field passes the active value unchanged
       if (clamp_skip[field]) begin
         result[field] = coef_t'(clamp_in[field]);
-      end else if (clamp_in[field] > clamp_max[field] || clamp_min[field] > clamp_max[field]) begin
-        result[field] = coef_t'(clamp_max[field]);
-      end else if (clamp_in[field] < clamp_min[field]) begin
-        result[field] = coef_t'(clamp_min[field]);
       end else begin
-        result[field] = coef_t'(clamp_in[field]);
+        result[field] = clamp_of(clamp_in[field], clamp_min[field], clamp_max[field]);
       end
 
-      change[field] = change_t'(result[field]) - change_t'(s4_coef[field]);
-      limited[field] = !clamp_skip[field]
-          && (clamp_in[field] > clamp_max[field] || clamp_in[field] < clamp_min[field]);
+      if (s4_skip[field]) begin
+        moved[field] = s4_coef[field];
+      end else begin
+        moved[field] = clamp_of(s4_value[field], clamp_min[field], clamp_max[field]);
+      end
+      change[field] = change_t'(moved[field]) - change_t'(s4_coef[field]);
+      limited[field] = !s4_skip[field]
+          && (s4_value[field] > clamp_max[field] || s4_value[field] < clamp_min[field]);
     end
   end
 
