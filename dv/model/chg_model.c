@@ -333,6 +333,9 @@ int chg_ref_error_far(int lanes, int width, int coef_w,
       degenerate(sum_pw, sum_lg, degen_shift))
     reasons |= CHG_FREEZE_DEGENERATE;
 
+  /* The mean spread is held to an absolute limit of 2^-mean_shift of full
+   * scale, because the converter's own offsets spread the raw means by a
+   * fixed amount at every input level. */
   if (p_raw > 0) {
     int    raw_log2 = leading_one(p_raw);
     wide_t raw_min = 0, raw_max = 0;
@@ -350,8 +353,7 @@ int chg_ref_error_far(int lanes, int width, int coef_w,
       if (m == 0 || raw > raw_max)
         raw_max = raw;
     }
-    if (raw_max != raw_min &&
-        2 * leading_one(raw_max - raw_min) >= n + raw_log2 - mean_shift)
+    if (raw_max != raw_min && leading_one(raw_max - raw_min) >= n + width - mean_shift)
       coherent = 1;
     if (coherent)
       reasons |= CHG_FREEZE_COHERENT;
@@ -788,7 +790,7 @@ void chg_model_reset(void *handle)
   m->low_power     = 4;
   m->degen_shift   = 6u;
   m->coh_shift     = 4u;
-  m->mean_shift    = 2u;
+  m->mean_shift    = 6u;
   m->bfreeze_shift = 6u;
   m->clip_limit    = 16u;
   m->revert_count  = 4u;

@@ -346,6 +346,71 @@ static void test_error_far(struct bench *b)
   far_case(b, "far unused at two lanes", 2, 1 << 20, 1, 0x0C0, 0, none);
 }
 
+/* Coherent test on the raw mean spread. Every lane carries white noise of
+ * power p per sample, lane means given in sums, and lag sums equal to the
+ * mean part so that neither degenerate test trips. */
+struct spread_case {
+  const char *name;
+  int         lanes, width, coef_w, n, mean_shift;
+  long long   power;
+  long long   mean[2];
+  int         k[2];
+  int         coherent;
+};
+
+static void check_spread_case(struct bench *b, const struct spread_case *c)
+{
+  long long mean[16] = { 0 }, power[16], pair[16] = { 0 }, lag[16], alt[16] = { 0 };
+  int       k_active[16] = { 0 };
+  int       e_k[16], e_g[16], e_s[16], e_b[16];
+  long long metric, mu;
+  int       verdict, lane;
+
+  mean[1]     = c->mean[0];
+  mean[2]     = c->mean[1];
+  k_active[1] = c->k[0];
+  k_active[2] = c->k[1];
+  for (lane = 0; lane < c->lanes; lane++) {
+    mu          = mean[lane] >> (c->n - 4);
+    lag[lane]   = (mu * mu) << (c->n - 8);
+    power[lane] = (c->power << c->n) + lag[lane];
+  }
+  verdict = chg_ref_error(c->lanes, c->width, c->coef_w, c->n, 1, 0, 0,
+                          mean, power, pair, lag, alt, 0, 0, k_active,
+                          4, 6, 4, c->mean_shift, 6, 16, e_k, e_g, e_s, e_b, &metric);
+  verdict &= (int)(CHG_VERDICT_REASONS_MASK | CHG_VERDICT_QUALIFIED);
+  CHECK(b, verdict == (c->coherent ? (int)CHG_FREEZE_COHERENT : (int)CHG_VERDICT_QUALIFIED),
+        "%s: verdict 0x%X", c->name, verdict);
+}
+
+static void test_coherent_spread(struct bench *b)
+{
+  /* limit 2^(W - MEAN_SHIFT) LSB per sample: 256 at W 14 and MEAN_SHIFT 6,
+   * in sums of 2^10 words 262144; K has C - W + 4 = 10 fraction bits */
+  static const struct spread_case cases[] = {
+    { "one below the limit", 16, 14, 20, 10, 6, 65536, { 131072, -131071 }, { 0, 0 }, 0 },
+    { "at the limit", 16, 14, 20, 10, 6, 65536, { 131072, -131072 }, { 0, 0 }, 1 },
+    { "past the limit in the sums, below it with K added back", 16, 14, 20, 10, 6, 65536,
+      { 131072, -132095 }, { 0, 1024 }, 0 },
+    { "past the limit through K", 16, 14, 20, 10, 6, 65536,
+      { 131072, -130048 }, { 0, -2048 }, 1 },
+    { "at the limit, input 24 dB higher", 16, 14, 20, 10, 6, 16777216,
+      { 131072, -131072 }, { 0, 0 }, 1 },
+    { "below the limit, input at 8 LSB rms", 16, 14, 20, 10, 6, 64,
+      { 131072, -130944 }, { 0, 0 }, 0 },
+    { "MEAN_SHIFT 8 at the limit", 16, 14, 20, 10, 8, 65536, { 32768, -32768 }, { 0, 0 }, 1 },
+    { "MEAN_SHIFT 8 below the limit", 16, 14, 20, 10, 8, 65536, { 32768, -32767 }, { 0, 0 }, 0 },
+    /* eight lanes at -30 dBFS rms (2097 LSB^2) with offsets of +-0.5% of
+     * full scale (+-20.4375 LSB), n = 14: spread 40.9 LSB against 64 */
+    { "offsets at -30 dBFS", 8, 12, 18, 14, 6, 2097, { 334848, -334848 }, { 0, 0 }, 0 },
+    { "spread of 64 LSB at -30 dBFS", 8, 12, 18, 14, 6, 2097, { 524288, -524288 }, { 0, 0 }, 1 },
+  };
+  size_t index;
+
+  for (index = 0; index < sizeof cases / sizeof cases[0]; index++)
+    check_spread_case(b, &cases[index]);
+}
+
 static void test_adapt_exponent(struct bench *b)
 {
   int error[4]  = { 5, 0, 0, 0 };
@@ -529,7 +594,7 @@ static void test_reset_values(struct bench *b)
   CHECK(b, reg_read(b, CHG_STATUS) == 0x000E0000u, "STATUS");
   CHECK(b, reg_read(b, CHG_IRQ_ENABLE) == 0u, "IRQ_ENABLE");
   CHECK(b, reg_read(b, CHG_VERDICT) == 0u, "VERDICT");
-  CHECK(b, reg_read(b, CHG_QUAL) == 0x02040604u, "QUAL");
+  CHECK(b, reg_read(b, CHG_QUAL) == 0x06040604u, "QUAL");
   CHECK(b, reg_read(b, CHG_CLIP_LIMIT) == 16u, "CLIP_LIMIT");
   CHECK(b, reg_read(b, CHG_GUARD) == 0x00400604u, "GUARD");
   CHECK(b, reg_read(b, CHG_GEAR_ACQ + CHG_GEAR_GOOD_BOUND) == 0x100000u, "GOOD_BOUND");
@@ -927,6 +992,7 @@ int main(void)
   test_error_no_power(&bench);
   test_error_formulas(&bench);
   test_error_far(&bench);
+  test_coherent_spread(&bench);
   test_adapt_exponent(&bench);
   test_adapt_shift_rule(&bench);
   test_hold(&bench);
