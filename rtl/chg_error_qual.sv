@@ -238,11 +238,13 @@ module chg_error_qual #(
   logic signed [LEVEL_W-1:0] spread_level;
   logic                      coherent_q;
 
+  // The spread limit is 2^-mean_shift of full scale, whatever the input level,
+  // because the converter's own offsets spread the raw means by a fixed amount.
   assign coherent_base = LEVEL_W'(block_log2) + LEVEL_W'(raw_power_top_q);
   assign alt_floor     = coherent_base - LEVEL_W'(coh_shift);
-  assign spread_floor  = coherent_base - LEVEL_W'(mean_shift);
+  assign spread_floor  = LEVEL_W'(block_log2) + LEVEL_W'(CFG.width) - LEVEL_W'(mean_shift);
   assign alt_level     = LEVEL_W'({alt_top, 1'b0});
-  assign spread_level  = LEVEL_W'({spread_top_q, 1'b0});
+  assign spread_level  = LEVEL_W'(spread_top_q);
 
   always_ff @(posedge clk) begin
     if (at_coherent) begin

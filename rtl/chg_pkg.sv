@@ -283,7 +283,7 @@ package chg_pkg;
     low_power:     6'sd4,
     degen_shift:   5'd6,
     coh_shift:     5'd4,
-    mean_shift:    5'd2,
+    mean_shift:    5'd6,
     bfreeze_shift: 5'd6,
     clip_limit:    25'd16,
     revert_count:  4'd4,
