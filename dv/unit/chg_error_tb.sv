@@ -51,6 +51,7 @@ module chg_error_tb #(
   localparam int MAX_WORDS = 256;
   localparam int SNAPSHOTS = 500;
   localparam int RESET_AT  = 13;
+  localparam int SPREAD_AT = 14;
   localparam int SHOW_MAX  = 20;
 
   localparam longint SAMPLE_MAX = (longint'(1) << (W - 1)) - 1;
@@ -340,6 +341,19 @@ module chg_error_tb #(
     cross_plus  = cross_plus <<< scale;
   endfunction
 
+  // Moves the lane means so that their spread is 2^(n + limit_log2), or one
+  // less, with the lowest mean kept.
+  function automatic void place_spread(int n, int limit_log2, bit below);
+    longint target = (longint'(1) << (n + limit_log2)) - longint'(below);
+    int     bottom = 0;
+
+    for (int m = 1; m < L; m++)
+      if (mean_sum[m] < mean_sum[bottom]) bottom = m;
+    for (int m = 0; m < L; m++)
+      if (mean_sum[m] - mean_sum[bottom] > target) mean_sum[m] = mean_sum[bottom] + target;
+    mean_sum[(bottom + 1) % L] = mean_sum[bottom] + target;
+  endfunction
+
   // ==========================================================================
   // One snapshot
   // ==========================================================================
@@ -356,7 +370,7 @@ module chg_error_tb #(
       setting.low_power     = 6'(int'($urandom_range(12)) - 4);
       setting.degen_shift   = 5'($urandom_range(2, 10));
       setting.coh_shift     = 5'($urandom_range(8));
-      setting.mean_shift    = 5'($urandom_range(6));
+      setting.mean_shift    = 5'($urandom_range(4, 10));
       setting.bfreeze_shift = 5'($urandom_range(12));
     end
     setting.clip_limit   = $urandom_range(3) == 0 ? COUNT_W'($urandom) : COUNT_W'($urandom_range(64));
@@ -375,6 +389,7 @@ module chg_error_tb #(
     int    clip_count;
     int    enabled     = $urandom_range(19) != 0;
     int    aborted     = $urandom_range(19) == 0;
+    bit    spread_case = index >= SPREAD_AT && index < SPREAD_AT + 4;
 
     if (kind == KIND_NOISE && $urandom_range(2) == 0)
       n = BLOCK_LOG2_MIN;
@@ -406,6 +421,12 @@ module chg_error_tb #(
       end
       default: ;
     endcase
+    if (spread_case) begin
+      kind        = KIND_NOISE;
+      enabled     = 1;
+      aborted     = 0;
+      period_log2 = 8;
+    end
 
     make_samples(kind, pattern, 1 << period_log2);
     if (period_log2 < n)
@@ -414,6 +435,12 @@ module chg_error_tb #(
     make_sums(n, period_log2);
 
     next_qual  = random_qual();
+
+    // raw mean spread at the coherent limit and one below, K left out
+    if (spread_case) begin
+      next_qual.mean_shift = 5'($urandom_range(4, 8));
+      place_spread(n, W - int'(next_qual.mean_shift), index % 2 == 1);
+    end
     case ($urandom_range(4))
       0:       clip_count = int'($urandom_range(1 << n));
       1:       clip_count = int'(next_qual.clip_limit) + int'($urandom_range(2)) - 1;
@@ -425,7 +452,8 @@ module chg_error_tb #(
       clip_count = 1 << n;
 
     for (int m = 0; m < L; m++) begin
-      k_active[m] = $urandom_range(1) == 0 ? 0 : int'($urandom) >>> (32 - C + $urandom_range(C - 2));
+      k_active[m] = ($urandom_range(1) == 0 || spread_case) ? 0
+                                                            : int'($urandom) >>> (32 - C + $urandom_range(C - 2));
       next_active[m].k = C'(k_active[m]);
       next_active[m].g = C'($urandom);
       next_active[m].s = C'($urandom);
@@ -451,6 +479,8 @@ module chg_error_tb #(
                                    int'(next_qual.coh_shift), int'(next_qual.mean_shift),
                                    int'(next_qual.bfreeze_shift), int'(next_qual.clip_limit),
                                    expect_e_k, expect_e_g, expect_e_s, expect_e_b, expect_metric);
+    if (spread_case && index % 2 == 0)
+      compare("coherent reason at the spread limit", expect_verdict[REASON_COHERENT], 1);
   endfunction
 
   // lane-average power P of pass 1, from the sums
