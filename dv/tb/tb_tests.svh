@@ -848,7 +848,7 @@
     add_image(image, ADDR_OVR_STICKY, 32'h0);
     add_image(image, ADDR_VERDICT, 32'h0);
     add_image(image, ADDR_METRIC, 32'h0);
-    add_image(image, ADDR_QUAL, 32'd4 | (32'd6 << 8) | (32'd4 << 16) | (32'd2 << 24));
+    add_image(image, ADDR_QUAL, 32'd4 | (32'd6 << 8) | (32'd4 << 16) | (32'd6 << 24));
     add_image(image, ADDR_CLIP_LIMIT, 32'd16);
     add_image(image, ADDR_GUARD, 32'd4 | (32'd6 << 8) | (32'd64 << 16));
     add_image(image, ADDR_GEAR_ACQ, 32'd14 | (32'd2 << 8));
