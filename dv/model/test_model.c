@@ -2,6 +2,7 @@
  * test_model.c : smoke test of the chg_tiadc reference model
  * ============================================================================ */
 
+#include <math.h>
 #include <stdio.h>
 #include <string.h>
 
@@ -409,6 +410,85 @@ static void test_coherent_spread(struct bench *b)
 
   for (index = 0; index < sizeof cases / sizeof cases[0]; index++)
     check_spread_case(b, &cases[index]);
+}
+
+/* Weakest coherent tones of the design specification (section 5.4), noise
+ * level and tone power against the noise in dB, worst phase and offsets of
+ * +-0.5% of full scale, n = 16. Each row must be caught 0.1 dB above its
+ * figure, and qualify 0.1 dB below it. */
+struct weakest_tone {
+  int    lanes, width, coef_w, alternating;
+  double level, tone;
+};
+
+static int tone_reasons(const struct weakest_tone *t, double tone)
+{
+  const double pi = 3.14159265358979;
+  long long mean[16], power[16], pair[16] = { 0 }, lag[16], alt[16];
+  int       k_active[16] = { 0 };
+  int       e_k[16], e_g[16], e_s[16], e_b[16];
+  long long metric;
+  double    full = ldexp(1.0, t->width), words = 65536.0;
+  double    noise = full * full / 8.0 * pow(10.0, t->level / 10.0);
+  double    amplitude = sqrt(2.0 * noise * pow(10.0, tone / 10.0));
+  double    offset = 0.005 * full, level, swing;
+  int       lane, verdict;
+
+  for (lane = 0; lane < t->lanes; lane++) {
+    if (t->alternating) {
+      level = lane % 2 ? -offset : offset;
+      swing = amplitude * cos(pi * lane / t->lanes + pi / (2 * t->lanes));
+    } else {
+      swing = amplitude * cos(2 * pi * lane / t->lanes + pi / t->lanes);
+      level = swing + (swing >= 0 ? -offset : offset);
+      swing = 0.0;
+    }
+    mean[lane]  = llround(words * level);
+    alt[lane]   = llround(words * swing);
+    power[lane] = llround(words * (noise + level * level + swing * swing));
+    lag[lane]   = llround(words * (level * level - swing * swing));
+  }
+  verdict = chg_ref_error(t->lanes, t->width, t->coef_w, 16, 1, 0, 0,
+                          mean, power, pair, lag, alt, 0, 0, k_active,
+                          4, 6, 4, 6, 6, 16, e_k, e_g, e_s, e_b, &metric);
+  return verdict & (int)CHG_VERDICT_REASONS_MASK;
+}
+
+static void test_weakest_tones(struct bench *b)
+{
+  static const double levels[] = { -30, -28, -26, -24, -22, -20, -18, -16, -14, -12, -12.2 };
+  static const double table[][4] = {
+    /* DC 8, DC 16, alternating 8, alternating 16 */
+    {  -1.1,  -1.7, -12.0, -12.1 },
+    {  -3.1,  -3.7, -14.0, -14.1 },
+    {  -5.1,  -5.7, -16.0, -16.1 },
+    {  -7.1,  -7.7, -12.0, -12.1 },
+    {  -9.1,  -9.7, -14.0, -14.1 },
+    { -11.1, -11.7, -16.0, -16.1 },
+    { -13.1, -13.7, -11.9, -12.1 },
+    { -15.1, -15.7, -13.9, -14.1 },
+    { -17.1, -17.7, -15.9, -16.1 },
+    { -19.1, -19.7, -11.9, -12.0 },
+    { -18.9, -19.5, -17.7, -17.9 },
+  };
+  size_t row;
+  int    column;
+
+  for (row = 0; row < sizeof levels / sizeof levels[0]; row++) {
+    for (column = 0; column < 4; column++) {
+      struct weakest_tone t;
+
+      t.lanes       = column % 2 ? 16 : 8;
+      t.width       = column % 2 ? 14 : 12;
+      t.coef_w      = column % 2 ? 20 : 18;
+      t.alternating = column >= 2;
+      t.level       = levels[row];
+      t.tone        = table[row][column];
+      CHECK(b, tone_reasons(&t, t.tone + 0.1) == (int)CHG_FREEZE_COHERENT
+               && tone_reasons(&t, t.tone - 0.1) == 0,
+            "weakest tone at %.1f dBFS, column %d: %.1f dB", t.level, column, t.tone);
+    }
+  }
 }
 
 static void test_adapt_exponent(struct bench *b)
@@ -993,6 +1073,7 @@ int main(void)
   test_error_formulas(&bench);
   test_error_far(&bench);
   test_coherent_spread(&bench);
+  test_weakest_tones(&bench);
   test_adapt_exponent(&bench);
   test_adapt_shift_rule(&bench);
   test_hold(&bench);
