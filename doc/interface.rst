@@ -276,12 +276,19 @@ Register    Bits     Field            Reset  Use
 QUAL        5:0      LOW_POWER        4      signed, low power freeze threshold
 QUAL        12:8     DEGEN_SHIFT      6      degenerate test
 QUAL        20:16    COH_SHIFT        4      coherent test on alt sums
-QUAL        28:24    MEAN_SHIFT       2      coherent test on mean spread
+QUAL        28:24    MEAN_SHIFT       6      mean spread limit, 2^-MEAN_SHIFT of
+                                             full scale
 CLIP_LIMIT  24:0     CLIP_LIMIT       16     clipping freeze limit
 GUARD       3:0      REVERT_COUNT     4      bad blocks before a revert
 GUARD       12:8     BFREEZE_SHIFT    6      B freeze threshold
 GUARD       31:16    ACQ_UPDATES      64     updates before tracking
 ==========  =======  ===============  =====  ===================================
+
+The mean spread limit is absolute, so it must stay above the spread of the
+converter's own lane offsets. The reset value of 6 (1.56% of full scale)
+suits offsets within +-0.5% of full scale per lane. A converter with larger
+offsets needs a lower MEAN_SHIFT, and one with smaller offsets can take a
+higher one, which catches weaker tones (design specification, section 5.4).
 
 5.9 GEAR_ACQ (0x040) and GEAR_TRK (0x060), RW
 ---------------------------------------------
