@@ -380,7 +380,7 @@ degenerate  T - abs(Q) < (T >>> DEGEN_SHIFT) for (T, Q) = (sum of power[m],
 coherent    for some lane, a = alt[m] is nonzero and
             2*L(abs(a)) >= n + L(P_raw) - COH_SHIFT, or the spread
             r = max(raw[m]) - min(raw[m]) is nonzero and
-            2*L(r) >= n + L(P_raw) - MEAN_SHIFT
+            L(r) >= n + W - MEAN_SHIFT
 ==========  ====================================================================
 
 In the coherent test raw[m] = mean[m] + ((K[m] << n) >>> KF) is the lane's
@@ -389,8 +389,59 @@ When P_raw is zero the block is frozen for low power and the coherent test
 is false. The degenerate test catches DC and single tones at multiples of
 fs/(2*LANES). The coherent test catches such tones mixed with other signals:
 each lane then sees a DC (even multiples) or an alternating sequence (odd
-multiples) on top of its noise, which the lag test cannot separate. The
-leading-one comparison places the coherent threshold within a factor of four.
+multiples) on top of its noise, which the lag test cannot separate.
+
+The alternating sums carry no lane offset, so their test is relative to the
+block power, and the leading-one comparison places its threshold within a
+factor of four. The spread of the lane means is held to an absolute limit
+instead: r must stay below 2^-MEAN_SHIFT of full scale per word, 1/64
+(1.56%) at reset. The converter's own offsets (+-0.5% of full scale per lane)
+spread the raw means by up to 1% of full scale at every input level, which
+is 0.89 of the rms input at -30 dBFS. The tone of review finding S1 (a tenth
+of the noise power at fs/16 on sixteen lanes) spreads them by 0.84 of the rms
+input at any level, so no threshold relative to the block power can pass the
+one and catch the other. The limit is a power of two, which the leading one
+of r compares exactly. The margin above the offset bound covers the lane
+gains and the input's own content at the alias frequencies in the block
+means. A finer limit, even one at the offset bound itself, would lower the
+weakest caught DC alias by no more than 2.2 dB.
+
+Within one block a DC alias cannot be told from a converter offset, because
+both are a fixed value per lane. The test therefore catches a DC alias only
+where it spreads the lane means past what the offsets can. A weaker DC alias
+is taken for an offset, and K removes it from the output together with the
+offsets. The weakest tone caught in every block follows from the rules
+above, the offset bound and the worst tone phase. A DC alias (a tone at
+fs/LANES) must reach -31.1 dBFS at eight lanes and -31.7 dBFS at sixteen
+lanes, whatever the input level (-35.4 and -36.0 dBFS with no offset). An
+alternating tone (at fs/(2*LANES)) is caught 12 to 18 dB below the noise,
+depending on where the block power lies between two powers of two.
+
+The table below gives the weakest caught tone in dB against the noise power,
+for noise at the level given, reset settings and n = 16. Noise in the block
+sums and the lane gains are left out. ``make model-test`` checks every entry
+0.1 dB on either side with the model's qualifier.
+
+=====  ========  ========  ===========  ===========
+Noise  DC alias  DC alias  alternating  alternating
+dBFS   8 lanes   16 lanes  8 lanes      16 lanes
+=====  ========  ========  ===========  ===========
+-30.0  -1.1      -1.7      -12.0        -12.1
+-28.0  -3.1      -3.7      -14.0        -14.1
+-26.0  -5.1      -5.7      -16.0        -16.1
+-24.0  -7.1      -7.7      -12.0        -12.1
+-22.0  -9.1      -9.7      -14.0        -14.1
+-20.0  -11.1     -11.7     -16.0        -16.1
+-18.0  -13.1     -13.7     -11.9        -12.1
+-16.0  -15.1     -15.7     -13.9        -14.1
+-14.0  -17.1     -17.7     -15.9        -16.1
+-12.0  -19.1     -19.7     -11.9        -12.0
+-12.2  -18.9     -19.5     -17.7        -17.9
+=====  ========  ========  ===========  ===========
+
+The S1 tone (-10 dB) is caught at every level at eight lanes, where it
+alternates, and at sixteen lanes, where it is a DC alias, from -21.7 dBFS up
+(-26.0 dBFS with no offset). Below that level the offsets can hide it.
 
 The verdict (qualified, reasons, b_freeze, d_negative, b_far) is issued
 once per block, before the first error of pass 2. b_far is set when the far
@@ -840,8 +891,8 @@ overrange and is reported without a target. The last two rows are runs of
 =================  =====  ====  =========  ==========================  ======  =======
 Input              dBFS   c     Overrange  Spur before/after/optimum   Excess  Settled
 =================  =====  ====  =========  ==========================  ======  =======
-noise              -30.0  1.14  0          -11.2 / -11.2 / -42.5       +31.31  frozen
-noise              -24.0  1.28  0          -17.2 / -49.1 / -49.1       +0.03   0.35M
+noise              -30.0  1.17  0          -11.2 / -42.3 / -42.5       +0.22   0.31M
+noise              -24.0  1.26  0          -17.2 / -48.7 / -49.1       +0.46   0.30M
 noise              -20.0  1.26  0          -21.2 / -53.1 / -53.4       +0.24   0.79M
 noise              -16.0  1.59  0          -25.2 / -56.6 / -57.5       +0.82   0.79M
 noise              -14.8  1.04  0          -26.3 / -57.7 / -58.6       +0.95   1.02M
@@ -850,11 +901,11 @@ noise              -13.1  1.53  0          -28.0 / -59.2 / -60.3       +1.10   1
 noise              -12.5  1.78  0          -28.6 / -59.7 / -61.0       +1.29   1.09M
 noise              -12.2  1.93  0          -29.0 / -59.9 / -61.3       +1.38   1.15M
 noise              -11.0  1.25  10         -30.1 / -60.6 / -62.5       +1.87   1.15M
-tone               -30.0  1.01  0          -11.2 / -11.2 / -48.0       +36.81  frozen
+tone               -30.0  1.01  0          -11.2 / -46.8 / -48.0       +1.18   0.30M
 tone               -20.0  1.26  0          -21.2 / -66.2 / -62.4       -3.77   0.31M
 tone               -10.0  1.58  0          -31.0 / -103.0 / -80.4      -22.64  0.60M
 tone               -1.0   1.57  0          -38.8 / -103.0 / -89.8      -13.21  1.34M
-noise, 2^23 words  -30.0  1.19  0          -11.2 / -11.2 / -42.5       +31.30  frozen
+noise, 2^23 words  -30.0  1.13  0          -11.2 / -42.2 / -42.5       +0.28   0.30M
 noise, 2^23 words  -12.2  1.93  0          -28.9 / -60.9 / -61.3       +0.38   1.46M
 =================  =====  ====  =========  ==========================  ======  =======
 
@@ -874,22 +925,13 @@ stays close to the target, because the lane-power comparison behind G has an
 error noise of about 1300 LSB per block of 2^16 words, which averages down to
 no less than about 230 LSB rms (-68 dBc) over 2^21 words.
 
-At -30 dBFS every block is frozen as coherent, on noise and on the tone. The
-raw lane means of the
-coherent test (section 5.4) carry the converter's own offsets, up to 1% of
-full scale apart, which trip the test below about -24 dBFS with MEAN_SHIFT
-at its reset value of 2. With MEAN_SHIFT at 0 the engine adapts at -30 dBFS
-(-0.37 dB after 2^21 words, 16 of 183 blocks frozen in a run of 2^23
-words), but a tone at fs/16 of a tenth of the noise power on sixteen lanes,
-which every lane sees as a DC, is then no longer caught (``s1_coherent`` on
-b16w14c20). The freeze on tones at multiples of fs/(2*LANES) is a
-requirement of the block, so the reset value stays 2. Software that knows
-its converter's offsets to be small against the signal can lower
-MEAN_SHIFT. The figures of the next paragraph were measured with MEAN_SHIFT
-at 0.
+No block of the sweep was frozen as coherent. The raw lane means carry the
+converter's own offsets, which in the drawn mismatch (seed kestrel) lie 0.92%
+of full scale apart, below the spread limit of 1.56% (section 5.4) at every
+level.
 
-At -30 dBFS the coefficients are also coarser: K is 150 to 210 LSB (0.15 to
-0.2 output LSB) from the optimum and G 1300 to 1600 LSB, against 30 and 300
+At -30 dBFS the coefficients are also coarser: K is 111 LSB (0.11 output
+LSB) from the optimum and G 1240 LSB after 2^21 words, against 18 and 384
 LSB at -16 dBFS. The statistics are taken from the rounded output, and the
 input is an integer, so the output of a lane is a staircase in K with steps
 of one LSB, smoothed only by the spread of G*x, S*(x_n - x_p) and
@@ -897,8 +939,8 @@ B*(x_n + x_p), which is a fraction of an LSB at a signal of 46 LSB rms. On
 the record of the long run, raising K of lane 0 by 64 LSB (1/16 output LSB)
 moved that lane's output mean by 0.98 LSB, and raising G by 512 LSB moved its
 power by 1.3% instead of 0.2%. The engine balances the lane means on that
-staircase, which leaves K up to half an output LSB from the least-squares
-value. The long run at -30 dBFS ends 2.1 dB above the optimum (section 10).
+staircase, which can leave K up to half an output LSB from the least-squares
+value. The long run at -30 dBFS ends 0.28 dB above the optimum.
 Taking the statistics from the exact sum with a few fraction bits kept, in
 place of the rounded output, would remove the staircase.
 
@@ -1038,12 +1080,19 @@ listed in the README.
 * On the tone at -10 dBFS the spur falls 27 dB below the optimum and keeps
   falling, so on the RTL it comes within 1 dB of its own steady state only
   after 2.25M samples per lane (``make targets``, case f), past 2^21.
-* At -30 dBFS rms the default build freezes every block as coherent with the
-  reset MEAN_SHIFT of 2, because the converter's own offsets spread the raw
-  lane means (section 9.2, ``make gate`` level-30: spur 31.3 dB above the
-  optimum). With MEAN_SHIFT at 0 it adapts there, but the rounded output is
-  then a staircase in K and G, a run of 2^23 words ends 2.1 dB above the
-  optimum, and the RTL run settled only after 2.75M samples per lane.
+* Within one block the coherent test cannot tell a DC alias from a
+  converter offset. With offsets at the +-0.5% bound a tone at fs/LANES is
+  caught only from -31.1 dBFS at eight lanes and -31.7 dBFS at sixteen lanes
+  (section 5.4), and a weaker one is taken for an offset and removed from the
+  output by K. The tone of review finding S1 (a tenth of the noise power) is
+  therefore caught at sixteen lanes only from -21.7 dBFS up. A converter with
+  larger offsets than specified needs a lower MEAN_SHIFT, or every block is
+  frozen as coherent.
+* At -30 dBFS rms the rounded output is a staircase in K and G (section 9.2).
+  The RTL run of ``make targets`` (case d) ends 1.38 dB above the optimum
+  after 3 x 2^20 words, close to the 1.5 dB target, while the C model ends
+  0.22 dB above it after 2^21 words and 0.28 dB after 2^23 words
+  (``make gate``, level-30 and long-level-30).
 * The long ``r2_gain`` run (seed elder2, -1% on one lane) passed before the
   per-build gears and the common-mode hold were combined and fails now. B of
   one lane drifts by 0.087% along the direction that the low-band input
