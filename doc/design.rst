@@ -403,7 +403,8 @@ input at any level, so no threshold relative to the block power can pass the
 one and catch the other. The limit is a power of two, which the leading one
 of r compares exactly. The margin above the offset bound covers the lane
 gains and the input's own content at the alias frequencies in the block
-means. A finer limit, even one at the offset bound itself, would lower the
+means. No block of the noise and tone cases of ``make gate``, at two to
+sixteen lanes and from -30 to -11 dBFS, was frozen as coherent. A finer limit, even one at the offset bound itself, would lower the
 weakest caught DC alias by no more than 2.2 dB.
 
 Within one block a DC alias cannot be told from a converter offset, because
