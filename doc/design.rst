@@ -398,13 +398,14 @@ instead: r must stay below 2^-MEAN_SHIFT of full scale per word, 1/64
 (1.56%) at reset. The converter's own offsets (+-0.5% of full scale per lane)
 spread the raw means by up to 1% of full scale at every input level, which
 is 0.89 of the rms input at -30 dBFS. The tone of review finding S1 (a tenth
-of the noise power at fs/16 on sixteen lanes) spreads them by 0.84 of the rms
-input at any level, so no threshold relative to the block power can pass the
-one and catch the other. The limit is a power of two, which the leading one
+of the noise power at fs/16 on sixteen lanes) spreads them by at least 0.84
+of the rms input at any level, so no threshold relative to the block power
+can pass the one and catch the other. The limit is a power of two, which the leading one
 of r compares exactly. The margin above the offset bound covers the lane
 gains and the input's own content at the alias frequencies in the block
-means. No block of the noise and tone cases of ``make gate``, at two to
-sixteen lanes and from -30 to -11 dBFS, was frozen as coherent. A finer limit, even one at the offset bound itself, would lower the
+means. No block of the noise and tone cases of ``make gate`` (two to sixteen
+lanes, and the level sweep from -30 to -11 dBFS at eight lanes) was frozen as
+coherent. A finer limit, even one at the offset bound itself, would lower the
 weakest caught DC alias by no more than 2.2 dB.
 
 Within one block a DC alias cannot be told from a converter offset, because
