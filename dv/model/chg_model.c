@@ -186,6 +186,22 @@ static int degenerate(wide_t total, wide_t lagged, int shift)
   return total - magnitude_of(lagged) < shift_down(total, shift);
 }
 
+/* The raw mean spread is held to an absolute limit of 2^-mean_shift of full
+ * scale, because the converter's own offsets spread the means by a fixed
+ * amount at every input level. The spread must also stand out of the noise of
+ * the mean sums, about sqrt(p_raw) each, which on short blocks of a large
+ * input passes the limit alone. */
+static int spread_coherent(wide_t spread, int n, int width, int mean_shift, int raw_log2)
+{
+  const int noise_shift = 7;
+  int       spread_log2;
+
+  if (spread == 0)
+    return 0;
+  spread_log2 = leading_one(spread);
+  return spread_log2 >= n + width - mean_shift && 2 * spread_log2 >= raw_log2 + noise_shift;
+}
+
 int chg_ref_error_far(int lanes, int width, int coef_w,
                       int block_log2, int enabled, int aborted, int clip_count,
                       const long long *mean, const long long *power,
@@ -333,9 +349,6 @@ int chg_ref_error_far(int lanes, int width, int coef_w,
       degenerate(sum_pw, sum_lg, degen_shift))
     reasons |= CHG_FREEZE_DEGENERATE;
 
-  /* The mean spread is held to an absolute limit of 2^-mean_shift of full
-   * scale, because the converter's own offsets spread the raw means by a
-   * fixed amount at every input level. */
   if (p_raw > 0) {
     int    raw_log2 = leading_one(p_raw);
     wide_t raw_min = 0, raw_max = 0;
@@ -353,7 +366,7 @@ int chg_ref_error_far(int lanes, int width, int coef_w,
       if (m == 0 || raw > raw_max)
         raw_max = raw;
     }
-    if (raw_max != raw_min && leading_one(raw_max - raw_min) >= n + width - mean_shift)
+    if (spread_coherent(raw_max - raw_min, n, width, mean_shift, raw_log2))
       coherent = 1;
     if (coherent)
       reasons |= CHG_FREEZE_COHERENT;

@@ -387,7 +387,9 @@ static void check_spread_case(struct bench *b, const struct spread_case *c)
 static void test_coherent_spread(struct bench *b)
 {
   /* limit 2^(W - MEAN_SHIFT) LSB per sample: 256 at W 14 and MEAN_SHIFT 6,
-   * in sums of 2^10 words 262144; K has C - W + 4 = 10 fraction bits */
+   * in sums of 2^10 words 262144; K has C - W + 4 = 10 fraction bits. The
+   * squared spread must also reach about 2^7 P_raw, which the case at n = 8
+   * does not. */
   static const struct spread_case cases[] = {
     { "one below the limit", 16, 14, 20, 10, 6, 65536, { 131072, -131071 }, { 0, 0 }, 0 },
     { "at the limit", 16, 14, 20, 10, 6, 65536, { 131072, -131072 }, { 0, 0 }, 1 },
@@ -395,12 +397,14 @@ static void test_coherent_spread(struct bench *b)
       { 131072, -132095 }, { 0, 1024 }, 0 },
     { "past the limit through K", 16, 14, 20, 10, 6, 65536,
       { 131072, -130048 }, { 0, -2048 }, 1 },
-    { "at the limit, input 24 dB higher", 16, 14, 20, 10, 6, 16777216,
-      { 131072, -131072 }, { 0, 0 }, 1 },
+    { "at the limit, input 18 dB higher, n = 16", 16, 14, 20, 16, 6, 4194304,
+      { 8388608, -8388608 }, { 0, 0 }, 1 },
+    { "at the limit, within the noise of the mean sums", 16, 14, 20, 8, 6, 4194304,
+      { 32768, -32768 }, { 0, 0 }, 0 },
     { "below the limit, input at 8 LSB rms", 16, 14, 20, 10, 6, 64,
       { 131072, -130944 }, { 0, 0 }, 0 },
-    { "MEAN_SHIFT 8 at the limit", 16, 14, 20, 10, 8, 65536, { 32768, -32768 }, { 0, 0 }, 1 },
-    { "MEAN_SHIFT 8 below the limit", 16, 14, 20, 10, 8, 65536, { 32768, -32767 }, { 0, 0 }, 0 },
+    { "MEAN_SHIFT 8 at the limit", 16, 14, 20, 16, 8, 65536, { 2097152, -2097152 }, { 0, 0 }, 1 },
+    { "MEAN_SHIFT 8 below the limit", 16, 14, 20, 16, 8, 65536, { 2097152, -2097151 }, { 0, 0 }, 0 },
     /* eight lanes at -30 dBFS rms (2097 LSB^2) with offsets of +-0.5% of
      * full scale (+-20.4375 LSB), n = 14: spread 40.9 LSB against 64 */
     { "offsets at -30 dBFS", 8, 12, 18, 14, 6, 2097, { 334848, -334848 }, { 0, 0 }, 0 },
