@@ -231,26 +231,34 @@ module chg_error_qual #(
   end
 
   // coherent
+  localparam int SPREAD_NOISE_SHIFT = 7;
+
   logic signed [LEVEL_W-1:0] coherent_base;
   logic signed [LEVEL_W-1:0] alt_floor;
   logic signed [LEVEL_W-1:0] spread_floor;
+  logic signed [LEVEL_W-1:0] noise_floor;
   logic signed [LEVEL_W-1:0] alt_level;
   logic signed [LEVEL_W-1:0] spread_level;
+  logic signed [LEVEL_W-1:0] spread_twice;
   logic                      coherent_q;
 
   // The spread limit is 2^-mean_shift of full scale, whatever the input level,
   // because the converter's own offsets spread the raw means by a fixed amount.
+  // The spread must also stand out of the noise of the mean sums, which on
+  // short blocks of a large input passes the limit alone.
   assign coherent_base = LEVEL_W'(block_log2) + LEVEL_W'(raw_power_top_q);
   assign alt_floor     = coherent_base - LEVEL_W'(coh_shift);
   assign spread_floor  = LEVEL_W'(block_log2) + LEVEL_W'(CFG.width) - LEVEL_W'(mean_shift);
+  assign noise_floor   = LEVEL_W'(raw_power_top_q) + LEVEL_W'(SPREAD_NOISE_SHIFT);
   assign alt_level     = LEVEL_W'({alt_top, 1'b0});
   assign spread_level  = LEVEL_W'(spread_top_q);
+  assign spread_twice  = LEVEL_W'({spread_top_q, 1'b0});
 
   always_ff @(posedge clk) begin
     if (at_coherent) begin
       coherent_q <= raw_power_nonzero_q
           && ((alt_found && alt_level >= alt_floor)
-          || (spread_nonzero_q && spread_level >= spread_floor));
+          || (spread_nonzero_q && spread_level >= spread_floor && spread_twice >= noise_floor));
     end
   end
 
