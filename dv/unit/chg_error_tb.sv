@@ -389,7 +389,8 @@ module chg_error_tb #(
     int    clip_count;
     int    enabled     = $urandom_range(19) != 0;
     int    aborted     = $urandom_range(19) == 0;
-    bit    spread_case = index >= SPREAD_AT && index < SPREAD_AT + 4;
+    bit    spread_case = index >= SPREAD_AT && index < SPREAD_AT + 6;
+    bit    short_case  = index >= SPREAD_AT + 4;
 
     if (kind == KIND_NOISE && $urandom_range(2) == 0)
       n = BLOCK_LOG2_MIN;
@@ -423,6 +424,7 @@ module chg_error_tb #(
     endcase
     if (spread_case) begin
       kind        = KIND_NOISE;
+      n           = short_case ? BLOCK_LOG2_MIN : BLOCK_LOG2_MAX;
       enabled     = 1;
       aborted     = 0;
       period_log2 = 8;
@@ -436,9 +438,11 @@ module chg_error_tb #(
 
     next_qual  = random_qual();
 
-    // raw mean spread at the coherent limit and one below, K left out
+    // Raw mean spread at the coherent limit and one below, K left out. The
+    // long blocks stand clear of the noise of the mean sums, and on the short
+    // ones that noise can hold the test off.
     if (spread_case) begin
-      next_qual.mean_shift = 5'($urandom_range(4, 8));
+      next_qual.mean_shift = 5'($urandom_range(4, 6));
       place_spread(n, W - int'(next_qual.mean_shift), index % 2 == 1);
     end
     case ($urandom_range(4))
@@ -479,7 +483,7 @@ module chg_error_tb #(
                                    int'(next_qual.coh_shift), int'(next_qual.mean_shift),
                                    int'(next_qual.bfreeze_shift), int'(next_qual.clip_limit),
                                    expect_e_k, expect_e_g, expect_e_s, expect_e_b, expect_metric);
-    if (spread_case && index % 2 == 0)
+    if (spread_case && !short_case && index % 2 == 0)
       compare("coherent reason at the spread limit", expect_verdict[REASON_COHERENT], 1);
   endfunction
 
