@@ -379,8 +379,8 @@ degenerate  T - abs(Q) < (T >>> DEGEN_SHIFT) for (T, Q) = (sum of power[m],
             sum of lag[m]) or (T, Q) = (sum of pw[m], sum of lg[m])
 coherent    for some lane, a = alt[m] is nonzero and
             2*L(abs(a)) >= n + L(P_raw) - COH_SHIFT, or the spread
-            r = max(raw[m]) - min(raw[m]) is nonzero and
-            L(r) >= n + W - MEAN_SHIFT
+            r = max(raw[m]) - min(raw[m]) is nonzero,
+            L(r) >= n + W - MEAN_SHIFT and 2*L(r) >= L(P_raw) + 7
 ==========  ====================================================================
 
 In the coherent test raw[m] = mean[m] + ((K[m] << n) >>> KF) is the lane's
@@ -407,6 +407,14 @@ means. No block of the noise and tone cases of ``make gate`` (two to sixteen
 lanes, and the level sweep from -30 to -11 dBFS at eight lanes) was frozen as
 coherent. A finer limit, even one at the offset bound itself, would lower the
 weakest caught DC alias by no more than 2.2 dB.
+
+The second condition on r holds the test off while the spread lies within
+the noise of the mean sums. A lane's mean sum of white noise varies by about
+sqrt(P_raw), so on short blocks of a large input the lanes spread past the
+absolute limit by chance (full-scale noise at n = 8 does). The spread must
+reach 8 to 16 times that noise, depending on the leading ones. At n = 16 this
+does not raise the weakest caught tone anywhere up to -1 dBFS, at n = 14 it
+does above about -6 dBFS, and at n = 8 above about -20 dBFS.
 
 Within one block a DC alias cannot be told from a converter offset, because
 both are a fixed value per lane. The test therefore catches a DC alias only
@@ -443,7 +451,9 @@ dBFS   8 lanes   16 lanes  8 lanes      16 lanes
 
 The S1 tone (-10 dB) is caught at every level at eight lanes, where it
 alternates, and at sixteen lanes, where it is a DC alias, from -21.7 dBFS up
-(-26.0 dBFS with no offset). Below that level the offsets can hide it.
+(-26.0 dBFS with no offset). Below that level the offsets can hide it. The
+top-level ``s1_coherent`` test runs at -15 dBFS with n = 10 and no offset,
+where a DC alias is caught from -14.9 dB.
 
 The verdict (qualified, reasons, b_freeze, d_negative, b_far) is issued
 once per block, before the first error of pass 2. b_far is set when the far
