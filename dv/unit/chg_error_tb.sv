@@ -456,8 +456,9 @@ module chg_error_tb #(
       clip_count = 1 << n;
 
     for (int m = 0; m < L; m++) begin
-      k_active[m] = ($urandom_range(1) == 0 || spread_case) ? 0
-                                                            : int'($urandom) >>> (32 - C + $urandom_range(C - 2));
+      k_active[m] = 0;
+      if ($urandom_range(1) == 1 && !spread_case)
+        k_active[m] = int'($urandom) >>> (32 - C + $urandom_range(C - 2));
       next_active[m].k = C'(k_active[m]);
       next_active[m].g = C'($urandom);
       next_active[m].s = C'($urandom);
