@@ -484,8 +484,8 @@ degenerate  T - abs(Q) < (T >>> DEGEN_SHIFT) for (T, Q) = (sum of power[m],
             sum of lag[m]) or (T, Q) = (sum of pw[m], sum of lg[m])
 coherent    for some lane, a = alt[m] is nonzero and
             2*L(abs(a)) >= n + L(P_raw) - COH_SHIFT, or the spread
-            r = max(raw[m]) - min(raw[m]) is nonzero and
-            2*L(r) >= n + L(P_raw) - MEAN_SHIFT
+            r = max(raw[m]) - min(raw[m]) is nonzero,
+            L(r) >= n + W - MEAN_SHIFT and 2*L(r) >= L(P_raw) + 7
 ==========  ====================================================================
 
 In the coherent test raw[m] = mean[m] + ((K[m] << n) >>> KF) is the lane's
@@ -494,8 +494,71 @@ When P_raw is zero the block is frozen for low power and the coherent test
 is false. The degenerate test catches DC and single tones at multiples of
 fs/(2*LANES). The coherent test catches such tones mixed with other signals:
 each lane then sees a DC (even multiples) or an alternating sequence (odd
-multiples) on top of its noise, which the lag test cannot separate. The
-leading-one comparison places the coherent threshold within a factor of four.
+multiples) on top of its noise, which the lag test cannot separate.
+
+The alternating sums carry no lane offset, so their test is relative to the
+block power, and the leading-one comparison places its threshold within a
+factor of four. The spread of the lane means is held to an absolute limit
+instead: r must stay below 2^-MEAN_SHIFT of full scale per word, 1/64
+(1.56%) at reset. The converter's own offsets (+-0.5% of full scale per lane)
+spread the raw means by up to 1% of full scale at every input level, which
+is 0.89 of the rms input at -30 dBFS. The tone of review finding S1 (a tenth
+of the noise power at fs/16 on sixteen lanes) spreads them by at least 0.84
+of the rms input at any level, so no threshold relative to the block power
+can pass the one and catch the other. The limit is a power of two, which the leading one
+of r compares exactly. The margin above the offset bound covers the lane
+gains and the input's own content at the alias frequencies in the block
+means. No block of the noise and tone cases of ``make gate`` (two to sixteen
+lanes, and the level sweep from -30 to -11 dBFS at eight lanes) was frozen as
+coherent. A finer limit, even one at the offset bound itself, would lower the
+weakest caught DC alias by no more than 2.2 dB.
+
+The second condition on r holds the test off while the spread lies within
+the noise of the mean sums. A lane's mean sum of white noise varies by about
+sqrt(P_raw), so on short blocks of a large input the lanes spread past the
+absolute limit by chance (full-scale noise at n = 8 does). The spread must
+reach 8 to 16 times that noise, depending on the leading ones. At n = 16 this
+does not raise the weakest caught tone anywhere up to -1 dBFS, at n = 14 it
+does above about -6 dBFS, and at n = 8 above about -20 dBFS.
+
+Within one block a DC alias cannot be told from a converter offset, because
+both are a fixed value per lane. The test therefore catches a DC alias only
+where it spreads the lane means past what the offsets can. A weaker DC alias
+is taken for an offset, and K removes it from the output together with the
+offsets. The weakest tone caught in every block follows from the rules
+above, the offset bound and the worst tone phase. A DC alias (a tone at
+fs/LANES) must reach -31.1 dBFS at eight lanes and -31.7 dBFS at sixteen
+lanes, whatever the input level (-35.4 and -36.0 dBFS with no offset). An
+alternating tone (at fs/(2*LANES)) is caught 12 to 18 dB below the noise,
+depending on where the block power lies between two powers of two.
+
+The table below gives the weakest caught tone in dB against the noise power,
+for noise at the level given, reset settings and n = 16. Noise in the block
+sums and the lane gains are left out. ``make model-test`` checks every entry
+0.1 dB on either side with the model's qualifier.
+
+=====  ========  ========  ===========  ===========
+Noise  DC alias  DC alias  alternating  alternating
+dBFS   8 lanes   16 lanes  8 lanes      16 lanes
+=====  ========  ========  ===========  ===========
+-30.0  -1.1      -1.7      -12.0        -12.1
+-28.0  -3.1      -3.7      -14.0        -14.1
+-26.0  -5.1      -5.7      -16.0        -16.1
+-24.0  -7.1      -7.7      -12.0        -12.1
+-22.0  -9.1      -9.7      -14.0        -14.1
+-20.0  -11.1     -11.7     -16.0        -16.1
+-18.0  -13.1     -13.7     -11.9        -12.1
+-16.0  -15.1     -15.7     -13.9        -14.1
+-14.0  -17.1     -17.7     -15.9        -16.1
+-12.0  -19.1     -19.7     -11.9        -12.0
+-12.2  -18.9     -19.5     -17.7        -17.9
+=====  ========  ========  ===========  ===========
+
+The S1 tone (-10 dB) is caught at every level at eight lanes, where it
+alternates, and at sixteen lanes, where it is a DC alias, from -21.7 dBFS up
+(-26.0 dBFS with no offset). Below that level the offsets can hide it. The
+top-level ``s1_coherent`` test runs at -15 dBFS with n = 10 and no offset,
+where a DC alias is caught from -14.9 dB.
 
 The verdict (qualified, reasons, b_freeze, s_freeze, b_alt_hold) is issued
 once per block, before the first error of pass 2.
@@ -995,6 +1058,70 @@ weight that sets r_S. The misses are listed in section 10. The other
 builds, the input level sweep and the long cases of ``make gate`` were not
 run on the revised forms.
 
+The input level of the default build was swept on noise over 0.02 to 0.08
+from -30 dBFS rms to -12.2 dBFS rms, the highest level at which no sample of
+the record reaches full scale (overrange starts at -12.1 dBFS), and on the
+tone from -30 to -1 dBFS. The points from -14.8 to -12.2 dBFS step the
+leading-one factor c = P/2^L(P) from 1.04 to 1.93. The point at -11 dBFS has
+overrange and is reported without a target. The last two rows are runs of
+2^23 words, which show the steady state.
+
+=================  =====  ====  =========  ==========================  ======  =======
+Input              dBFS   c     Overrange  Spur before/after/optimum   Excess  Settled
+=================  =====  ====  =========  ==========================  ======  =======
+noise              -30.0  1.17  0          -11.2 / -42.3 / -42.5       +0.22   0.31M
+noise              -24.0  1.26  0          -17.2 / -48.7 / -49.1       +0.46   0.30M
+noise              -20.0  1.26  0          -21.2 / -53.1 / -53.4       +0.24   0.79M
+noise              -16.0  1.59  0          -25.2 / -56.6 / -57.5       +0.82   0.79M
+noise              -14.8  1.04  0          -26.3 / -57.7 / -58.6       +0.95   1.02M
+noise              -13.9  1.28  0          -27.2 / -58.5 / -59.6       +1.06   1.02M
+noise              -13.1  1.53  0          -28.0 / -59.2 / -60.3       +1.10   1.09M
+noise              -12.5  1.78  0          -28.6 / -59.7 / -61.0       +1.29   1.09M
+noise              -12.2  1.93  0          -29.0 / -59.9 / -61.3       +1.38   1.15M
+noise              -11.0  1.25  10         -30.1 / -60.6 / -62.5       +1.87   1.15M
+tone               -30.0  1.01  0          -11.2 / -46.8 / -48.0       +1.18   0.30M
+tone               -20.0  1.26  0          -21.2 / -66.2 / -62.4       -3.77   0.31M
+tone               -10.0  1.58  0          -31.0 / -103.0 / -80.4      -22.64  0.60M
+tone               -1.0   1.57  0          -38.8 / -103.0 / -89.8      -13.21  1.34M
+noise, 2^23 words  -30.0  1.13  0          -11.2 / -42.2 / -42.5       +0.28   0.30M
+noise, 2^23 words  -12.2  1.93  0          -28.9 / -60.9 / -61.3       +0.38   1.46M
+=================  =====  ====  =========  ==========================  ======  =======
+
+The coefficient spur of the engine does not depend on the input level,
+because the normalized errors are relative to P and only their signs are
+used, while the optimum at the output is set by the 12-bit quantization and
+falls by 1 dB per dB of level. With the former tracking gear the engine left
+-63 dBc of coefficient spur at every level, mostly in G, which lay 1.3 dB
+above the optimum at -14.8 dBFS and 2.2 dB above at -12.5 dBFS. Bias from
+the unconverged B was ruled out by starting B at its least-squares value,
+which still left G 400 LSB off (470 LSB without). Rounding of the normalized errors, coefficient resolution
+and saturation were ruled out because the coefficient spur was the same at
+every level and no sample reaches full scale below -12.1 dBFS. The gears of
+section 9.1 bring the coefficient spur to -66 to -67 dBc at 2^21 words and
+-72 dBc at 2^23 words. At the top of the range the excess after 2^21 words
+stays close to the target, because the lane-power comparison behind G has an
+error noise of about 1300 LSB per block of 2^16 words, which averages down to
+no less than about 230 LSB rms (-68 dBc) over 2^21 words.
+
+No block of the sweep was frozen as coherent. The raw lane means carry the
+converter's own offsets, which in the drawn mismatch (seed kestrel) lie 0.92%
+of full scale apart, below the spread limit of 1.56% (section 5.4) at every
+level.
+
+At -30 dBFS the coefficients are also coarser: K is 111 LSB (0.11 output
+LSB) from the optimum and G 1240 LSB after 2^21 words, against 18 and 384
+LSB at -16 dBFS. The statistics are taken from the rounded output, and the
+input is an integer, so the output of a lane is a staircase in K with steps
+of one LSB, smoothed only by the spread of G*x, S*(x_n - x_p) and
+B*(x_n + x_p), which is a fraction of an LSB at a signal of 46 LSB rms. On
+the record of the long run, raising K of lane 0 by 64 LSB (1/16 output LSB)
+moved that lane's output mean by 0.98 LSB, and raising G by 512 LSB moved its
+power by 1.3% instead of 0.2%. The engine balances the lane means on that
+staircase, which can leave K up to half an output LSB from the least-squares
+value. The long run at -30 dBFS ends 0.28 dB above the optimum.
+Taking the statistics from the exact sum with a few fraction bits kept, in
+place of the rounded output, would remove the staircase.
+
 9.3 Targets on the RTL
 ----------------------
 
@@ -1127,12 +1254,19 @@ concern the revised B estimate and step rule of sections 5.3 and 6.2.
 * On the tone at -10 dBFS the spur falls 27 dB below the optimum and keeps
   falling, so on the RTL it comes within 1 dB of its own steady state only
   after 2.25M samples per lane (``make targets``, case f), past 2^21.
-* At -30 dBFS rms the default build freezes every block as coherent with the
-  reset MEAN_SHIFT of 2, because the converter's own offsets spread the raw
-  lane means (section 9.2 of the former design, ``make gate`` level-30: spur
-  31.3 dB above the optimum). With MEAN_SHIFT at 0 it adapts there, but the
-  rounded output is then a staircase in K and G, and a run of 2^23 words
-  ended 2.1 dB above the optimum.
+* Within one block the coherent test cannot tell a DC alias from a
+  converter offset. With offsets at the +-0.5% bound a tone at fs/LANES is
+  caught only from -31.1 dBFS at eight lanes and -31.7 dBFS at sixteen lanes
+  (section 5.4), and a weaker one is taken for an offset and removed from the
+  output by K. The tone of review finding S1 (a tenth of the noise power) is
+  therefore caught at sixteen lanes only from -21.7 dBFS up. A converter with
+  larger offsets than specified needs a lower MEAN_SHIFT, or every block is
+  frozen as coherent.
+* At -30 dBFS rms the rounded output is a staircase in K and G (section 9.2).
+  The RTL run of ``make targets`` (case d) ends 1.38 dB above the optimum
+  after 3 x 2^20 words, close to the 1.5 dB target, while the C model ends
+  0.22 dB above it after 2^21 words and 0.28 dB after 2^23 words
+  (``make gate``, level-30 and long-level-30).
 * The long ``r2_gain`` run (seed elder2, -1% on one lane) failed on the
   former design: B of one lane drifted by 0.087% along the direction that
   the low-band input hardly observes, and its G sat 0.17% from the other

@@ -293,7 +293,7 @@ package chg_pkg;
     low_power:     6'sd4,
     degen_shift:   5'd6,
     coh_shift:     5'd4,
-    mean_shift:    5'd2,
+    mean_shift:    5'd6,
     b_det_shift:   5'd10,
     b_sens_shift:  5'd10,
     s_sens_shift:  5'd10,

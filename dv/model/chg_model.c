@@ -188,6 +188,22 @@ static int degenerate(wide_t total, wide_t lagged, int shift)
   return total - magnitude_of(lagged) < shift_down(total, shift);
 }
 
+/* The raw mean spread is held to an absolute limit of 2^-mean_shift of full
+ * scale, because the converter's own offsets spread the means by a fixed
+ * amount at every input level. The spread must also stand out of the noise of
+ * the mean sums, about sqrt(p_raw) each, which on short blocks of a large
+ * input passes the limit alone. */
+static int spread_coherent(wide_t spread, int n, int width, int mean_shift, int raw_log2)
+{
+  const int noise_shift = 7;
+  int       spread_log2;
+
+  if (spread == 0)
+    return 0;
+  spread_log2 = leading_one(spread);
+  return spread_log2 >= n + width - mean_shift && 2 * spread_log2 >= raw_log2 + noise_shift;
+}
+
 /* product of two normalized values, back to EF fraction bits */
 static wide_t product(wide_t a, wide_t b, int frac, int bits)
 {
@@ -410,8 +426,7 @@ int chg_ref_error(int lanes, int width, int coef_w,
       if (m == 0 || raw > raw_max)
         raw_max = raw;
     }
-    if (raw_max != raw_min &&
-        2 * leading_one(raw_max - raw_min) >= n + raw_log2 - mean_shift)
+    if (spread_coherent(raw_max - raw_min, n, width, mean_shift, raw_log2))
       coherent = 1;
     if (coherent)
       reasons |= CHG_FREEZE_COHERENT;
@@ -844,7 +859,7 @@ void chg_model_reset(void *handle)
   m->low_power     = 4;
   m->degen_shift   = 6u;
   m->coh_shift     = 4u;
-  m->mean_shift    = 2u;
+  m->mean_shift    = 6u;
   m->b_det_shift   = 10u;
   m->b_sens_shift  = 10u;
   m->s_sens_shift  = 10u;

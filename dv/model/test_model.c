@@ -2,6 +2,7 @@
  * test_model.c : smoke test of the chg_tiadc reference model
  * ============================================================================ */
 
+#include <math.h>
 #include <stdio.h>
 #include <string.h>
 
@@ -311,6 +312,158 @@ static void test_error_formulas(struct bench *b)
     check_error_case(b, &cases[index]);
 }
 
+/* Coherent test on the raw mean spread. Every lane carries white noise of
+ * power p per sample, lane means given in sums, and lag sums equal to the
+ * mean part so that neither degenerate test trips. */
+struct spread_case {
+  const char *name;
+  int         lanes, width, coef_w, n, mean_shift;
+  long long   power;
+  long long   mean[2];
+  int         k[2];
+  int         coherent;
+};
+
+static void check_spread_case(struct bench *b, const struct spread_case *c)
+{
+  long long mean[16] = { 0 }, power[16], pair[16] = { 0 }, lag[16], alt[16] = { 0 };
+  long long far[16] = { 0 };
+  int       k_active[16] = { 0 };
+  int       e_k[16], e_g[16], e_s[16], e_b[16], shift[4];
+  long long metric, mu;
+  int       verdict, lane;
+
+  mean[1]     = c->mean[0];
+  mean[2]     = c->mean[1];
+  k_active[1] = c->k[0];
+  k_active[2] = c->k[1];
+  for (lane = 0; lane < c->lanes; lane++) {
+    mu          = mean[lane] >> (c->n - 4);
+    lag[lane]   = (mu * mu) << (c->n - 8);
+    power[lane] = (c->power << c->n) + lag[lane];
+  }
+  verdict = chg_ref_error(c->lanes, c->width, c->coef_w, c->n, 2, 1, 0, 0,
+                          mean, power, pair, lag, alt, far, 0, 0, k_active,
+                          4, 6, 4, c->mean_shift, 16, 10, 10, 10, 10,
+                          e_k, e_g, e_s, e_b, shift, &metric);
+  verdict &= (int)(CHG_VERDICT_REASONS_MASK | CHG_VERDICT_QUALIFIED);
+  CHECK(b, verdict == (c->coherent ? (int)CHG_FREEZE_COHERENT : (int)CHG_VERDICT_QUALIFIED),
+        "%s: verdict 0x%X", c->name, verdict);
+}
+
+static void test_coherent_spread(struct bench *b)
+{
+  /* limit 2^(W - MEAN_SHIFT) LSB per sample: 256 at W 14 and MEAN_SHIFT 6,
+   * in sums of 2^10 words 262144; K has C - W + 4 = 10 fraction bits. The
+   * squared spread must also reach about 2^7 P_raw, which the case at n = 8
+   * does not. */
+  static const struct spread_case cases[] = {
+    { "one below the limit", 16, 14, 20, 10, 6, 65536, { 131072, -131071 }, { 0, 0 }, 0 },
+    { "at the limit", 16, 14, 20, 10, 6, 65536, { 131072, -131072 }, { 0, 0 }, 1 },
+    { "past the limit in the sums, below it with K added back", 16, 14, 20, 10, 6, 65536,
+      { 131072, -132095 }, { 0, 1024 }, 0 },
+    { "past the limit through K", 16, 14, 20, 10, 6, 65536,
+      { 131072, -130048 }, { 0, -2048 }, 1 },
+    { "at the limit, input 18 dB higher, n = 16", 16, 14, 20, 16, 6, 4194304,
+      { 8388608, -8388608 }, { 0, 0 }, 1 },
+    { "at the limit, within the noise of the mean sums", 16, 14, 20, 8, 6, 4194304,
+      { 32768, -32768 }, { 0, 0 }, 0 },
+    { "below the limit, input at 8 LSB rms", 16, 14, 20, 10, 6, 64,
+      { 131072, -130944 }, { 0, 0 }, 0 },
+    { "MEAN_SHIFT 8 at the limit", 16, 14, 20, 16, 8, 65536, { 2097152, -2097152 }, { 0, 0 }, 1 },
+    { "MEAN_SHIFT 8 below the limit", 16, 14, 20, 16, 8, 65536, { 2097152, -2097151 }, { 0, 0 }, 0 },
+    /* eight lanes at -30 dBFS rms (2097 LSB^2) with offsets of +-0.5% of
+     * full scale (+-20.4375 LSB), n = 14: spread 40.9 LSB against 64 */
+    { "offsets at -30 dBFS", 8, 12, 18, 14, 6, 2097, { 334848, -334848 }, { 0, 0 }, 0 },
+    { "spread of 64 LSB at -30 dBFS", 8, 12, 18, 14, 6, 2097, { 524288, -524288 }, { 0, 0 }, 1 },
+  };
+  size_t index;
+
+  for (index = 0; index < sizeof cases / sizeof cases[0]; index++)
+    check_spread_case(b, &cases[index]);
+}
+
+/* Weakest coherent tones of the design specification (section 5.4), noise
+ * level and tone power against the noise in dB, worst phase and offsets of
+ * +-0.5% of full scale, n = 16. Each row must be caught 0.1 dB above its
+ * figure, and qualify 0.1 dB below it. */
+struct weakest_tone {
+  int    lanes, width, coef_w, alternating;
+  double level, tone;
+};
+
+static int tone_reasons(const struct weakest_tone *t, double tone)
+{
+  const double pi = 3.14159265358979;
+  long long mean[16], power[16], pair[16] = { 0 }, lag[16], alt[16];
+  long long far[16] = { 0 };
+  int       k_active[16] = { 0 };
+  int       e_k[16], e_g[16], e_s[16], e_b[16], shift[4];
+  long long metric;
+  double    full = ldexp(1.0, t->width), words = 65536.0;
+  double    noise = full * full / 8.0 * pow(10.0, t->level / 10.0);
+  double    amplitude = sqrt(2.0 * noise * pow(10.0, tone / 10.0));
+  double    offset = 0.005 * full, level, swing;
+  int       lane, verdict;
+
+  for (lane = 0; lane < t->lanes; lane++) {
+    if (t->alternating) {
+      level = lane % 2 ? -offset : offset;
+      swing = amplitude * cos(pi * lane / t->lanes + pi / (2 * t->lanes));
+    } else {
+      swing = amplitude * cos(2 * pi * lane / t->lanes + pi / t->lanes);
+      level = swing + (swing >= 0 ? -offset : offset);
+      swing = 0.0;
+    }
+    mean[lane]  = llround(words * level);
+    alt[lane]   = llround(words * swing);
+    power[lane] = llround(words * (noise + level * level + swing * swing));
+    lag[lane]   = llround(words * (level * level - swing * swing));
+  }
+  verdict = chg_ref_error(t->lanes, t->width, t->coef_w, 16, 2, 1, 0, 0,
+                          mean, power, pair, lag, alt, far, 0, 0, k_active,
+                          4, 6, 4, 6, 16, 10, 10, 10, 10,
+                          e_k, e_g, e_s, e_b, shift, &metric);
+  return verdict & (int)CHG_VERDICT_REASONS_MASK;
+}
+
+static void test_weakest_tones(struct bench *b)
+{
+  static const double levels[] = { -30, -28, -26, -24, -22, -20, -18, -16, -14, -12, -12.2 };
+  static const double table[][4] = {
+    /* DC 8, DC 16, alternating 8, alternating 16 */
+    {  -1.1,  -1.7, -12.0, -12.1 },
+    {  -3.1,  -3.7, -14.0, -14.1 },
+    {  -5.1,  -5.7, -16.0, -16.1 },
+    {  -7.1,  -7.7, -12.0, -12.1 },
+    {  -9.1,  -9.7, -14.0, -14.1 },
+    { -11.1, -11.7, -16.0, -16.1 },
+    { -13.1, -13.7, -11.9, -12.1 },
+    { -15.1, -15.7, -13.9, -14.1 },
+    { -17.1, -17.7, -15.9, -16.1 },
+    { -19.1, -19.7, -11.9, -12.0 },
+    { -18.9, -19.5, -17.7, -17.9 },
+  };
+  size_t row;
+  int    column;
+
+  for (row = 0; row < sizeof levels / sizeof levels[0]; row++) {
+    for (column = 0; column < 4; column++) {
+      struct weakest_tone t;
+
+      t.lanes       = column % 2 ? 16 : 8;
+      t.width       = column % 2 ? 14 : 12;
+      t.coef_w      = column % 2 ? 20 : 18;
+      t.alternating = column >= 2;
+      t.level       = levels[row];
+      t.tone        = table[row][column];
+      CHECK(b, tone_reasons(&t, t.tone + 0.1) == (int)CHG_FREEZE_COHERENT
+               && tone_reasons(&t, t.tone - 0.1) == 0,
+            "weakest tone at %.1f dBFS, column %d: %.1f dB", t.level, column, t.tone);
+    }
+  }
+}
+
 static void test_adapt_exponent(struct bench *b)
 {
   int error[4]  = { 5, 1000, -1, 1000 };
@@ -501,7 +654,7 @@ static void test_reset_values(struct bench *b)
   CHECK(b, reg_read(b, CHG_STATUS) == 0x000E0000u, "STATUS");
   CHECK(b, reg_read(b, CHG_IRQ_ENABLE) == 0u, "IRQ_ENABLE");
   CHECK(b, reg_read(b, CHG_VERDICT) == 0u, "VERDICT");
-  CHECK(b, reg_read(b, CHG_QUAL) == 0x02040604u, "QUAL");
+  CHECK(b, reg_read(b, CHG_QUAL) == 0x06040604u, "QUAL");
   CHECK(b, reg_read(b, CHG_CLIP_LIMIT) == 16u, "CLIP_LIMIT");
   CHECK(b, reg_read(b, CHG_GUARD) == 0x00400004u, "GUARD");
   CHECK(b, reg_read(b, CHG_FREEZE) == 0x0A0A0A0Au, "FREEZE");
@@ -898,6 +1051,8 @@ int main(void)
   test_fir(&bench);
   test_error_no_power(&bench);
   test_error_formulas(&bench);
+  test_coherent_spread(&bench);
+  test_weakest_tones(&bench);
   test_adapt_exponent(&bench);
   test_adapt_shift_rule(&bench);
   test_hold(&bench);

@@ -57,6 +57,7 @@ module chg_error_tb #(
   localparam int MAX_WORDS = 256;
   localparam int SNAPSHOTS = 500;
   localparam int RESET_AT  = 23;
+  localparam int SPREAD_AT = 24;
   localparam int SHOW_MAX  = 20;
 
   localparam longint SAMPLE_MAX = (longint'(1) << (W - 1)) - 1;
@@ -376,6 +377,19 @@ module chg_error_tb #(
     wide_total = wide_total <<< scale;
   endfunction
 
+  // Moves the lane means so that their spread is 2^(n + limit_log2), or one
+  // less, with the lowest mean kept.
+  function automatic void place_spread(int n, int limit_log2, bit below);
+    longint target = (longint'(1) << (n + limit_log2)) - longint'(below);
+    int     bottom = 0;
+
+    for (int m = 1; m < L; m++)
+      if (mean_sum[m] < mean_sum[bottom]) bottom = m;
+    for (int m = 0; m < L; m++)
+      if (mean_sum[m] - mean_sum[bottom] > target) mean_sum[m] = mean_sum[bottom] + target;
+    mean_sum[(bottom + 1) % L] = mean_sum[bottom] + target;
+  endfunction
+
   // ==========================================================================
   // One snapshot
   // ==========================================================================
@@ -395,7 +409,7 @@ module chg_error_tb #(
       setting.low_power    = 6'(int'($urandom_range(12)) - 4);
       setting.degen_shift  = 5'($urandom_range(2, 10));
       setting.coh_shift    = 5'($urandom_range(8));
-      setting.mean_shift   = 5'($urandom_range(6));
+      setting.mean_shift   = 5'($urandom_range(4, 10));
       setting.b_det_shift  = 5'($urandom_range(4, 14));
       setting.b_sens_shift = 5'($urandom_range(4, 14));
       setting.s_sens_shift = 5'($urandom_range(4, 14));
@@ -421,6 +435,8 @@ module chg_error_tb #(
     bit    directed    = 1'b0;
     real   frequency   = 0.0;
     real   split       = 0.0;
+    bit    spread_case = index >= SPREAD_AT && index < SPREAD_AT + 6;
+    bit    short_case  = index >= SPREAD_AT + 4;
 
     if (kind inside {KIND_NOISE, KIND_WHITE, KIND_LOW_BAND} && $urandom_range(2) == 0)
       n = BLOCK_LOG2_MIN;
@@ -471,6 +487,13 @@ module chg_error_tb #(
       end
       default: ;
     endcase
+    if (spread_case) begin
+      kind        = KIND_NOISE;
+      n           = short_case ? BLOCK_LOG2_MIN : BLOCK_LOG2_MAX;
+      enabled     = 1;
+      aborted     = 0;
+      period_log2 = 8;
+    end
 
     make_samples(kind, pattern, 1 << period_log2, directed, frequency, split);
     if (period_log2 < n)
@@ -479,6 +502,14 @@ module chg_error_tb #(
     make_sums(n, period_log2, d);
 
     next_qual  = directed ? QUAL_RESET : random_qual();
+
+    // Raw mean spread at the coherent limit and one below, K left out. The
+    // long blocks stand clear of the noise of the mean sums, and on the short
+    // ones that noise can hold the test off.
+    if (spread_case) begin
+      next_qual.mean_shift = 5'($urandom_range(4, 6));
+      place_spread(n, W - int'(next_qual.mean_shift), index % 2 == 1);
+    end
     case ($urandom_range(4))
       0:       clip_count = int'($urandom_range(1 << n));
       1:       clip_count = int'(next_qual.clip_limit) + int'($urandom_range(2)) - 1;
@@ -492,7 +523,9 @@ module chg_error_tb #(
       clip_count = 1 << n;
 
     for (int m = 0; m < L; m++) begin
-      k_active[m] = $urandom_range(1) == 0 ? 0 : int'($urandom) >>> (32 - C + $urandom_range(C - 2));
+      k_active[m] = 0;
+      if ($urandom_range(1) == 1 && !spread_case)
+        k_active[m] = int'($urandom) >>> (32 - C + $urandom_range(C - 2));
       next_active[m].k = C'(k_active[m]);
       next_active[m].g = C'($urandom);
       next_active[m].s = C'($urandom);
@@ -523,6 +556,8 @@ module chg_error_tb #(
                                    int'(next_qual.s_sens_shift), int'(next_qual.alt_shift),
                                    expect_e_k, expect_e_g, expect_e_s, expect_e_b, expect_shift,
                                    expect_metric);
+    if (spread_case && !short_case && index % 2 == 0)
+      compare("coherent reason at the spread limit", expect_verdict[REASON_COHERENT], 1);
   endfunction
 
   // lane-average power P of pass 1, from the sums
