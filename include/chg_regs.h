@@ -125,8 +125,6 @@
 #define CHG_FREEZE_B_SENS_MASK      0x00001F00u
 #define CHG_FREEZE_S_SENS_SHIFT     16
 #define CHG_FREEZE_S_SENS_MASK      0x001F0000u
-#define CHG_FREEZE_ALT_SHIFT        24
-#define CHG_FREEZE_ALT_MASK         0x1F000000u
 
 /* gear words, offsets from CHG_GEAR_ACQ or CHG_GEAR_TRK */
 #define CHG_GEAR_BLOCK              0x00u

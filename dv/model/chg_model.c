@@ -18,7 +18,6 @@ __extension__ typedef __int128 wide_t;
 #define HOLD_EXTRA            3
 #define MEAN_FRAC             4
 #define G_SHIFT               5
-#define S_SHIFT               6
 #define Q_TOP                 31
 #define BAD_RUN_MAX           15u
 #define UPDATES_MAX           0xFFFFu
@@ -231,7 +230,7 @@ int chg_ref_error(int lanes, int width, int coef_w,
                   const int *k_active,
                   int low_power, int degen_shift, int coh_shift,
                   int mean_shift, int clip_limit,
-                  int b_det_shift, int b_sens_shift, int s_sens_shift, int alt_shift,
+                  int b_det_shift, int b_sens_shift, int s_sens_shift,
                   int *e_k, int *e_g, int *e_s, int *e_b, int *shift,
                   long long *metric)
 {
@@ -240,6 +239,7 @@ int chg_ref_error(int lanes, int width, int coef_w,
   int    err_w     = coef_w + 7;
   int    weight_w  = err_w + 1;
   int    prod_w    = err_frac + 8;
+  int    row_w     = err_frac + 12;
   int    det_w     = err_frac + 22;
   int    grad_w    = err_w + 4;
   int    k_frac    = coef_w - width + 4;
@@ -260,7 +260,7 @@ int chg_ref_error(int lanes, int width, int coef_w,
   wide_t cross[3][FIELDS][FIELDS];
   wide_t entry[LANES_MAX];
   wide_t row_b = 0;
-  wide_t h_g, h_b, h_gb, p2, det, s_gain;
+  wide_t h_g, h_b, h_gb, p2, det, s_gain, s_span, s_row;
   wide_t total_metric = 0;
   struct normalizer norm;
   int    reasons = 0;
@@ -347,14 +347,16 @@ int chg_ref_error(int lanes, int width, int coef_w,
         cross[group][field][other] = cross[group][other][field];
 
   /* Row sum of B in the block's normal matrix, a Gershgorin bound on its
-   * loop gain, and the own-lane entries of the G and B freeze */
+   * loop gain */
   for (other = CHG_FIELD_G; other < FIELDS; other++) {
     normal_entries(cross, sense, CHG_FIELD_B, other, lanes, d, entry);
     for (m = 0; m < lanes; m++)
       row_b += magnitude_of(entry[m]);
-    if (other == (int)CHG_FIELD_B)
-      h_b = entry[0];
   }
+
+  /* own-lane entries of the G and B freeze */
+  normal_entries(cross, sense, CHG_FIELD_B, CHG_FIELD_B, lanes, d, entry);
+  h_b = entry[0];
   normal_entries(cross, sense, CHG_FIELD_G, CHG_FIELD_G, lanes, d, entry);
   h_g = entry[0];
   normal_entries(cross, sense, CHG_FIELD_G, CHG_FIELD_B, lanes, d, entry);
@@ -365,19 +367,21 @@ int chg_ref_error(int lanes, int width, int coef_w,
   det  = product(h_g, h_b, err_frac, det_w) - product(h_gb, h_gb, err_frac, det_w);
   s_gain = product(r0, w_s1, err_frac, prod_w);
 
+  /* bound on the row sum of S with G and B held, one product for two */
+  s_span = magnitude_of(w_s1) + magnitude_of(w_sd);
+  s_row  = 4 * product(s_span, s_span, err_frac, row_w);
+
   b_freeze = norm.valid &&
              (det < shift_down(product(h_g, p2, err_frac, det_w), b_det_shift) ||
               cross[0][CHG_FIELD_B][CHG_FIELD_B] + 2 * cross[2][CHG_FIELD_B][CHG_FIELD_B]
               < shift_down(p2, b_sens_shift));
   s_freeze = norm.valid && s_gain < shift_down(p2, s_sens_shift);
-  alt_hold = norm.valid &&
-             (d == 3 || cross[0][CHG_FIELD_B][CHG_FIELD_B] + 4 * cross[2][CHG_FIELD_B][CHG_FIELD_B]
-                        < shift_down(p2, alt_shift));
+  alt_hold = norm.valid && d == 3;
 
   /* step shifts: G and S from their own error forms, B from its row sum */
   shift[CHG_FIELD_K] = 0;
   shift[CHG_FIELD_G] = G_SHIFT;
-  shift[CHG_FIELD_S] = s_gain > 0 ? leading_one(s_gain) - err_frac + S_SHIFT : 0;
+  shift[CHG_FIELD_S] = s_row > 0 ? leading_one(s_row) - coef_w : 0;
   shift[CHG_FIELD_B] = row_b > 0 ? leading_one(row_b) - coef_w : 0;
 
   /* qualifier */
@@ -422,15 +426,14 @@ int chg_ref_error(int lanes, int width, int coef_w,
   /* pass 2 */
   for (m = 0; m < lanes; m++) {
     int    before = (m + lanes - 1) % lanes;
-    int    after  = (m + 1) % lanes;
     int    behind = (m + lanes - d) % lanes;
     wide_t ek  = sat_symmetric(trunc_shift((wide_t)mean[m] - a_mean, n - k_frac), err_w);
     wide_t ep  = normalize(&norm, pw[m] - p);
     wide_t e1p = normalize(&norm, pr[m] + pr[before] - 2 * a_pair);
     wide_t e1m = normalize(&norm, pr[m] - pr[before]);
-    wide_t eh  = normalize(&norm, pw[after] - pw[before]);
+    wide_t edm = normalize(&norm, fr[m] - fr[behind]);
     wide_t edp = normalize(&norm, fr[m] + fr[behind] - 2 * a_far);
-    wide_t es  = sat_symmetric(trunc_shift(r0 * e1m - shift_down(r1 * eh, 1), err_frac), err_w);
+    wide_t es  = sat_symmetric(trunc_shift(w_s1 * e1m + w_sd * edm, err_frac), err_w);
     wide_t gb;
 
     gb = sat_symmetric(trunc_shift(w_bp * ep, err_frac) + trunc_shift(w_b1 * e1p, err_frac)
@@ -465,7 +468,7 @@ static int floor_exponent(wide_t value)
 void chg_ref_adapt_lane(int coef_w, int magnitude, const int *frozen, const int *shift,
                         const int *error, const int *active,
                         const int *clamp_min, const int *clamp_max,
-                        const int *q_min, const int *q_max,
+                        const int *q_min, const int *q_max, const int *q_free,
                         int up_run, int leak_shift,
                         int *q, int *last, int *run, int *value, int *limited)
 {
@@ -523,6 +526,11 @@ void chg_ref_adapt_lane(int coef_w, int magnitude, const int *frozen, const int 
                               1, top_step);
     } else {
       int cap = floor_exponent(sat_symmetric(trunc_shift(size, shift[field]), 62));
+
+      /* e_s sees smooth skew patterns far weaker than the alternating one,
+       * so its cap only acts on steps that grew above the gear's start */
+      if (field == (int)CHG_FIELD_S && cap < q_free[field])
+        cap = q_free[field];
 
       step = 1LL << limit(q_next < cap ? q_next : cap, 0, coef_w - 2);
     }
@@ -683,7 +691,6 @@ struct chg_model {
   unsigned    b_det_shift;
   unsigned    b_sens_shift;
   unsigned    s_sens_shift;
-  unsigned    alt_shift;
   unsigned    clip_limit;
   unsigned    revert_count;
   unsigned    acq_updates;
@@ -768,15 +775,29 @@ static const int mag_trk_reset[FIELDS][2] = {
   { 8, 0 }
 };
 
+/* Per-build offsets of Q_MIN, Q_MAX and Q_INIT at 16 lanes, where the
+ * block means carry input near fs/16 into K */
+static const int k_wide_acq[3] = { 3, 0, 0 };
+static const int k_wide_trk[3] = { 4, 3, 3 };
+
 /* Every field moves with the coefficient width. The skew floor drops at 16
- * lanes, where the smoothest skew pattern reaches e_s 4x weaker than at 8. */
+ * lanes, where the smoothest skew pattern reaches e_s 4x weaker than at 8,
+ * and drops twice as far in acquisition, which sets most of the 2^21-word
+ * settling there.
+ * The 14-bit builds of two and four lanes track G and S with floors 2 lower,
+ * below the tone limit cycle that the default floors leave. */
 static unsigned step_reset(const struct chg_model *m, int tracking, int field, int which)
 {
   int base  = tracking ? step_trk_base[field][which] : step_acq_base[field][which];
   int shift = m->coef_w - STEP_BASE_COEF_W;
 
   if (field == (int)CHG_FIELD_S && which == 0 && m->lanes > 8)
-    shift -= 2 * (log2_of(m->lanes) - 3);
+    shift -= (tracking ? 2 : 4) * (log2_of(m->lanes) - 3);
+  if (field == (int)CHG_FIELD_K && m->lanes > 8)
+    shift += tracking ? k_wide_trk[which] : k_wide_acq[which];
+  if ((field == (int)CHG_FIELD_G || field == (int)CHG_FIELD_S) && tracking && which == 0
+      && m->width >= 14 && m->lanes <= 4)
+    shift -= 2;
   return (unsigned)limit(base + shift, 0, m->coef_w - 2);
 }
 
@@ -846,9 +867,8 @@ void chg_model_reset(void *handle)
   m->coh_shift     = 4u;
   m->mean_shift    = 2u;
   m->b_det_shift   = 10u;
-  m->b_sens_shift  = 10u;
+  m->b_sens_shift  = 4u;
   m->s_sens_shift  = 10u;
-  m->alt_shift     = 10u;
   m->clip_limit    = 16u;
   m->revert_count  = 4u;
   m->acq_updates   = 64u;
@@ -1111,8 +1131,7 @@ static unsigned read_register(struct chg_model *m, struct reg_ref ref)
   case REG_FREEZE:
     return m->b_det_shift  << CHG_FREEZE_B_DET_SHIFT
          | m->b_sens_shift << CHG_FREEZE_B_SENS_SHIFT
-         | m->s_sens_shift << CHG_FREEZE_S_SENS_SHIFT
-         | m->alt_shift    << CHG_FREEZE_ALT_SHIFT;
+         | m->s_sens_shift << CHG_FREEZE_S_SENS_SHIFT;
   case REG_GEAR:
     return read_gear(&m->gears[ref.unit], ref.word);
   case REG_COUNTER:
@@ -1252,7 +1271,6 @@ static void write_register(struct chg_model *m, struct reg_ref ref, unsigned dat
     m->b_det_shift  = (data & CHG_FREEZE_B_DET_MASK)  >> CHG_FREEZE_B_DET_SHIFT;
     m->b_sens_shift = (data & CHG_FREEZE_B_SENS_MASK) >> CHG_FREEZE_B_SENS_SHIFT;
     m->s_sens_shift = (data & CHG_FREEZE_S_SENS_MASK) >> CHG_FREEZE_S_SENS_SHIFT;
-    m->alt_shift    = (data & CHG_FREEZE_ALT_MASK)    >> CHG_FREEZE_ALT_SHIFT;
     break;
   case REG_GEAR:
     write_gear(&m->gears[ref.unit], ref.word, data);
@@ -1299,7 +1317,7 @@ static void decide(struct chg_model *m, unsigned *causes)
                           m->low_power, (int)m->degen_shift, (int)m->coh_shift,
                           (int)m->mean_shift, (int)m->clip_limit,
                           (int)m->b_det_shift, (int)m->b_sens_shift,
-                          (int)m->s_sens_shift, (int)m->alt_shift,
+                          (int)m->s_sens_shift,
                           e_k, e_g, e_s, e_b, shift, &metric);
   qualified = (verdict & CHG_VERDICT_QUALIFIED) != 0;
   b_freeze  = (verdict & CHG_VERDICT_B_FREEZE) != 0;
@@ -1310,7 +1328,7 @@ static void decide(struct chg_model *m, unsigned *causes)
   memcpy(m->last_shift, shift, sizeof shift);
 
   if (qualified) {
-    int q_min[FIELDS], q_max[FIELDS];
+    int q_min[FIELDS], q_max[FIELDS], q_free[FIELDS];
     int frozen[FIELDS] = { 0, 0, 0, 0 };
     int limited[FIELDS] = { 0, 0, 0, 0 };
     int active_carry[FIELDS];
@@ -1323,6 +1341,7 @@ static void decide(struct chg_model *m, unsigned *causes)
     for (field = 0; field < FIELDS; field++) {
       q_min[field] = (int)(m->magnitude ? gear->shift_min[field] : gear->q_min[field]);
       q_max[field] = m->magnitude ? shift_max(gear, field) : (int)gear->q_max[field];
+      q_free[field] = (int)gear->q_init[field];
     }
 
     /* adaptation */
@@ -1335,7 +1354,7 @@ static void decide(struct chg_model *m, unsigned *causes)
       error[CHG_FIELD_B] = e_b[lane];
       chg_ref_adapt_lane(m->coef_w, m->magnitude, frozen, shift,
                          error, m->active[lane], m->force_min, m->force_max,
-                         q_min, q_max, (int)gear->up_run, (int)gear->leak_shift,
+                         q_min, q_max, q_free, (int)gear->up_run, (int)gear->leak_shift,
                          m->q[lane], m->last[lane], m->run[lane], m->shadow[lane],
                          lane_limited);
       for (field = 0; field < FIELDS; field++)

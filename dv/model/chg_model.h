@@ -47,9 +47,10 @@ int chg_ref_lane_fir(int width, int coef_w, int x_prev, int x, int x_next,
 /* Error former on one snapshot. Returns the verdict in the layout of the
  * VERDICT register bits 12:0 (reasons, qualified, freezes, alternating B
  * hold; good, revert and valid left clear) and fills the per-lane errors
- * (e_k and the gradients of G, S and B), the step shift of each field (L(h')
- * - COEF_W, 0 for K) and the guard metric. far_lag is d of the snapshot and
- * k_active holds K of the active bank per lane. */
+ * (e_k, e_g and the gradients of S and B), the step shift of each field (0
+ * for K, fixed for G, from the row bounds for S and B) and the guard
+ * metric. far_lag is d of the snapshot and k_active holds K of the active
+ * bank per lane. */
 int chg_ref_error(int lanes, int width, int coef_w,
                   int block_log2, int far_lag, int enabled, int aborted, int clip_count,
                   const long long *mean, const long long *power,
@@ -59,20 +60,22 @@ int chg_ref_error(int lanes, int width, int coef_w,
                   const int *k_active,
                   int low_power, int degen_shift, int coh_shift,
                   int mean_shift, int clip_limit,
-                  int b_det_shift, int b_sens_shift, int s_sens_shift, int alt_shift,
+                  int b_det_shift, int b_sens_shift, int s_sens_shift,
                   int *e_k, int *e_g, int *e_s, int *e_b, int *shift,
                   long long *metric);
 
 /* Adaptation of one lane, arrays indexed by field (K, G, S, B). error holds
- * e_k and the gradients, frozen and shift come from the error former. q_min
- * and q_max are the bounds of the mode in use (the shift bounds in magnitude
- * mode). The step state q, last and run is updated in place, last being 0
- * when unknown, else +1 or -1. value receives the new shadow value of every
- * field, and limited is set where a clamp changed it. */
+ * e_k, e_g and the gradients, frozen and shift come from the error former.
+ * q_min and q_max are the bounds of the mode in use (the shift bounds in
+ * magnitude mode), and q_free the sign-mode exponent up to which the S step
+ * is not capped (Q_INIT of the gear). The step state q, last and run is
+ * updated in place, last being 0 when unknown, else +1 or -1. value
+ * receives the new shadow value of every field, and limited is set where a
+ * clamp changed it. */
 void chg_ref_adapt_lane(int coef_w, int magnitude, const int *frozen, const int *shift,
                         const int *error, const int *active,
                         const int *clamp_min, const int *clamp_max,
-                        const int *q_min, const int *q_max,
+                        const int *q_min, const int *q_max, const int *q_free,
                         int up_run, int leak_shift,
                         int *q, int *last, int *run, int *value, int *limited);
 

@@ -221,7 +221,7 @@ static void test_error_no_power(struct bench *b)
   lag[2]   = 500000;
   far[1]   = 700000;
   verdict  = chg_ref_error(8, 12, 18, 8, 2, 1, 0, 0, mean, power, pair, lag, alt, far,
-                           12345, -777, k_active, 4, 6, 4, 2, 16, 10, 10, 10, 10,
+                           12345, -777, k_active, 4, 6, 4, 2, 16, 10, 4, 10,
                            e_k, e_g, e_s, e_b, shift, &metric);
   CHECK(b, verdict == (int)(CHG_FREEZE_LOW_POWER | CHG_FREEZE_DEGENERATE),
         "verdict without power 0x%X", verdict);
@@ -258,7 +258,7 @@ static void check_error_case(struct bench *b, const struct error_case *c)
 
   verdict = chg_ref_error(c->lanes, 12, 18, 8, c->far_lag, 1, 0, 0,
                           zero, c->power, c->pair, zero, zero, c->far,
-                          c->near_sum, c->wide_sum, k_active, 4, 6, 4, 2, 16, 10, 10, 10, 10,
+                          c->near_sum, c->wide_sum, k_active, 4, 6, 4, 2, 16, 10, 4, 10,
                           e_k, e_g, e_s, e_b, shift, &metric);
   CHECK(b, verdict == c->verdict, "%s: verdict 0x%X, expected 0x%X", c->name, verdict, c->verdict);
   CHECK(b, metric == c->metric, "%s: metric %lld, expected %lld", c->name, metric, c->metric);
@@ -278,32 +278,33 @@ static void test_error_formulas(struct bench *b)
   static const struct error_case cases[] = {
     /* Power alone: B's weights are 4 R(1) = 0 on power and R(0) + R(2) = 1 on
      * the pair sums, its row sum is 6 and its shift 6. It sees nothing
-     * outside the pair sums, so it is frozen and its alternating pattern
-     * held. S has R(0) (R(0) - R(2)) = 1 and shift 6, G the fixed 5. */
+     * outside the pair sums, so it is frozen. The alternating hold acts at
+     * lag 3 only. S has weights 1 and 0, its row bound 4 and shift 6, G
+     * the fixed 5. */
     { "power only, lag 2", 4, 2,
       { 4195304, 4193304, 4194304, 4194304 },
-      { 0, 0, 0, 0 }, { 0, 0, 0, 0 }, 0, 0, 0x10C0,
+      { 0, 0, 0, 0 }, { 0, 0, 0, 0 }, 0, 0, 0x0C0,
       { 1000, -1000, 0, 0 }, { 0, 0, 0, 0 }, { 0, 0, 0, 0 }, { 5, 6, 6 }, 2000 },
     /* R(1) 0.5, R(2) 0.25, R(3) 0, R(4) -0.25 at lag 3: B's weights are 2,
-     * 1.25 and 0, and e_s is the pair difference less a quarter of the
-     * neighbours' power difference. At four lanes the far sums at +-3 fall
-     * on the pair distances, and B's row sum is 18.625. The G and B fit
-     * keeps det 4.5 against h_G P^2 = 4.5, so nothing is frozen, and every
-     * lag-3 block holds the alternating B. */
+     * 1.25 and 0, S's 0.75 on the pair and 0.5 on the far difference. At
+     * four lanes the far sums at +-3 fall on the pair distances, and B's row
+     * sum is 18.625. S's row bound is 4 * 1.25^2 = 6.25, shift 6. The G and
+     * B fit keeps det 4.5 against h_G P^2 = 4.5, so nothing is frozen, and
+     * every lag-3 block holds the alternating B. */
     { "every weight, lag 3", 4, 3,
       { 4194704, 4193904, 4194304, 4194304 },
       { 2097352, 2096952, 2097252, 2097052 },
       { 300, -300, 0, 0 }, 4194304, -4194304, 0x1040,
-      { 400, -400, 0, 0 }, { 400, -300, 200, -300 }, { 925, -800, -125, 0 }, { 5, 5, 8 },
-      3850 },
+      { 400, -400, 0, 0 }, { 525, -450, 225, -300 }, { 925, -800, -125, 0 }, { 5, 6, 8 },
+      4150 },
     /* A tone at a sixth of the full rate on two lanes: R(1) 0.5, R(2) -0.5,
      * R(3) -1. B's weights equal G's (2 cos w = 1), det is zero and B is
-     * frozen. Both neighbours are one lane, so e_s is the pair difference. */
+     * frozen. S has the pair weight 1.5 alone, its row bound 9 and shift 7. */
     { "tone, two lanes", 2, 2,
       { 4194404, 4194204 },
       { 2097192, 2097112 },
       { -2097092, -2097212 }, 4194304, -8388608, 0x0C0,
-      { 100, -100 }, { 80, -80 }, { 140, -140 }, { 5, 6, 7 }, 360 }
+      { 100, -100 }, { 120, -120 }, { 140, -140 }, { 5, 7, 7 }, 440 }
   };
   size_t index;
 
@@ -321,18 +322,28 @@ static void test_adapt_exponent(struct bench *b)
   int high[4]   = { 8191, 8191, 8191, 8191 };
   int q_min[4]  = { 0, 0, 0, 0 };
   int q_max[4]  = { 31, 31, 31, 31 };
+  int q_free[4] = { 0, 0, 0, 0 };
   int q[4]      = { 20, 20, 20, 20 };
   int last[4]   = { 0, 0, 0, 0 };
   int run[4]    = { 0, 0, 0, 0 };
   int value[4], limited[4];
 
   /* sign mode: K capped at 5/2, G at 1000 >> 3, S below one LSB, B frozen */
-  chg_ref_adapt_lane(14, 0, frozen, shift, error, active, low, high, q_min, q_max, 3, 0,
+  chg_ref_adapt_lane(14, 0, frozen, shift, error, active, low, high, q_min, q_max, q_free, 3, 0,
                      q, last, run, value, limited);
   CHECK(b, value[0] == 2 && value[1] == -64 && value[2] == 1 && value[3] == 0,
         "sign mode steps %d %d %d %d", value[0], value[1], value[2], value[3]);
   CHECK(b, q[0] == 20 && last[0] == 1 && last[1] == -1 && last[3] == 0 && q[3] == 20,
         "sign mode state q %d last %d %d %d", q[0], last[0], last[1], last[3]);
+
+  /* the S cap does not act at or below the gear's start, G keeps its cap */
+  q_free[1] = 9;
+  q_free[2] = 4;
+  chg_ref_adapt_lane(14, 0, frozen, shift, error, active, low, high, q_min, q_max, q_free, 3, 0,
+                     q, last, run, value, limited);
+  CHECK(b, value[1] == -64 && value[2] == 16, "S step above the cap %d, G %d", value[2], value[1]);
+  q_free[1] = 0;
+  q_free[2] = 0;
 
   /* magnitude mode: K above C - 2, G 1000 >> 5, S below one LSB, B shifted left */
   error[0]  = 1 << 20;
@@ -346,7 +357,7 @@ static void test_adapt_exponent(struct bench *b)
   q[2] = 2;
   q[3] = 0;
   memset(last, 0, sizeof last);
-  chg_ref_adapt_lane(14, 1, frozen, shift, error, active, low, high, q_min, q_max, 3, 0,
+  chg_ref_adapt_lane(14, 1, frozen, shift, error, active, low, high, q_min, q_max, q_free, 3, 0,
                      q, last, run, value, limited);
   CHECK(b, value[0] == 4096 && value[1] == -31 && value[2] == -1 && value[3] == 4096,
         "magnitude steps %d %d %d %d", value[0], value[1], value[2], value[3]);
@@ -362,13 +373,14 @@ static void test_adapt_shift_rule(struct bench *b)
   int high[4]   = { 8191, 8191, 8191, 8191 };
   int q_min[4]  = { 2, 2, 2, 2 };
   int q_max[4]  = { 6, 6, 6, 6 };
+  int q_free[4] = { 0, 0, 0, 0 };
   int q[4]      = { 4, 4, 9, 0 };
   int last[4]   = { 1, 1, 0, 0 };
   int run[4]    = { 0, 0, 0, 0 };
   int value[4], limited[4];
 
   /* K keeps its direction (run of one ends), G reverses, S and B start out of bounds */
-  chg_ref_adapt_lane(14, 1, frozen, shift, error, active, low, high, q_min, q_max, 1, 0,
+  chg_ref_adapt_lane(14, 1, frozen, shift, error, active, low, high, q_min, q_max, q_free, 1, 0,
                      q, last, run, value, limited);
   CHECK(b, q[0] == 3 && q[1] == 5 && q[2] == 6 && q[3] == 2,
         "magnitude shifts %d %d %d %d", q[0], q[1], q[2], q[3]);
@@ -380,7 +392,7 @@ static void test_adapt_shift_rule(struct bench *b)
   q[1] = 4;
   last[0] = 1;
   last[1] = 1;
-  chg_ref_adapt_lane(14, 0, frozen, shift, error, active, low, high, q_min, q_max, 1, 0,
+  chg_ref_adapt_lane(14, 0, frozen, shift, error, active, low, high, q_min, q_max, q_free, 1, 0,
                      q, last, run, value, limited);
   CHECK(b, q[0] == 5 && q[1] == 3 && q[2] == 6 && q[3] == 3,
         "sign q %d %d %d %d", q[0], q[1], q[2], q[3]);
@@ -391,7 +403,7 @@ static void test_adapt_shift_rule(struct bench *b)
   /* a clamp reached by K only */
   high[0]   = 10;
   active[0] = 8;
-  chg_ref_adapt_lane(14, 0, frozen, shift, error, active, low, high, q_min, q_max, 1, 0,
+  chg_ref_adapt_lane(14, 0, frozen, shift, error, active, low, high, q_min, q_max, q_free, 1, 0,
                      q, last, run, value, limited);
   CHECK(b, value[0] == 10 && limited[0] && !limited[1], "clamped K %d limited %d %d",
         value[0], limited[0], limited[1]);
@@ -504,7 +516,7 @@ static void test_reset_values(struct bench *b)
   CHECK(b, reg_read(b, CHG_QUAL) == 0x02040604u, "QUAL");
   CHECK(b, reg_read(b, CHG_CLIP_LIMIT) == 16u, "CLIP_LIMIT");
   CHECK(b, reg_read(b, CHG_GUARD) == 0x00400004u, "GUARD");
-  CHECK(b, reg_read(b, CHG_FREEZE) == 0x0A0A0A0Au, "FREEZE");
+  CHECK(b, reg_read(b, CHG_FREEZE) == 0x000A040Au, "FREEZE");
   CHECK(b, reg_read(b, CHG_GEAR_ACQ + CHG_GEAR_GOOD_BOUND) == 0x100000u, "GOOD_BOUND");
   CHECK(b, reg_read(b, CHG_GEAR_TRK + CHG_GEAR_REVERT_BOUND) == 0x800000u, "REVERT_BOUND");
   CHECK(b, reg_read(b, CHG_CLAMP_MIN(CHG_FIELD_G)) == 0xFFFE0000u, "G_MIN");
@@ -532,14 +544,18 @@ static void test_gear_reset(struct bench *b)
     { 2, 8, 14,
       { 0x20Eu, 0x040800u, 0x040702u, 0x030702u, 0x030700u, 0x004000u, 0x020000u },
       { 0x310u, 0x000000u, 0x020200u, 0x020200u, 0x000000u, 0x004000u, 0x020000u } },
-    /* every field 2 higher */
+    /* every field 2 higher, the tracking floors of G and S 2 lower again */
     { 4, 14, 20,
       { 0x20Eu, 0x0A0E04u, 0x0A0D08u, 0x090D08u, 0x090D04u, 0x200000u, 0x1000000u },
-      { 0x310u, 0x040402u, 0x080804u, 0x080805u, 0x050502u, 0x200000u, 0x1000000u } },
-    /* every field 2 higher, the skew floor 2 lower at 16 lanes */
+      { 0x310u, 0x040402u, 0x080802u, 0x080803u, 0x050502u, 0x200000u, 0x1000000u } },
+    /* every field 2 higher, the skew floor 4 and 2 lower and K raised at 16 lanes */
     { 16, 14, 20,
-      { 0x20Eu, 0x0A0E04u, 0x0A0D08u, 0x090D06u, 0x090D04u, 0x800000u, 0x4000000u },
-      { 0x310u, 0x040402u, 0x080804u, 0x080803u, 0x050502u, 0x800000u, 0x4000000u } }
+      { 0x20Eu, 0x0A0E07u, 0x0A0D08u, 0x090D04u, 0x090D04u, 0x800000u, 0x4000000u },
+      { 0x310u, 0x070706u, 0x080804u, 0x080803u, 0x050502u, 0x800000u, 0x4000000u } },
+    /* every field 4 lower, K raised at 16 lanes */
+    { 16, 8, 14,
+      { 0x20Eu, 0x040801u, 0x040702u, 0x030700u, 0x030700u, 0x020000u, 0x100000u },
+      { 0x310u, 0x010100u, 0x020200u, 0x020200u, 0x000000u, 0x020000u, 0x100000u } }
   };
   size_t   index;
   unsigned word, seen;
