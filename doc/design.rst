@@ -268,7 +268,7 @@ Name   Bits        Holds
 EW     C + 7       normalized correlations and errors (range +-4)
 WW     C + 8       gradient weights (range +-8)
 PW     C + 12      weight products, prod() (range +-128)
-HW     C + 16      row sums h', unsigned
+HW     C + 16      row sum h'(B) and row bound s_row, unsigned
 DW     C + 26      products of the freeze test, prod_DW()
 GW     C + 11      the B gradient e_b
 =====  ==========  =========================================================
@@ -375,8 +375,17 @@ B is a Gershgorin bound on the loop gain of any lane pattern of B:
 
    h'(B) = sum over F' in G, S, B and k = 0 .. LANES-1 of abs(E(B, F', k))
 
-h'(B) is unsigned in HW bits. The freeze test of section 5.3.3 needs E(G, G,
-0), E(G, B, 0) and E(B, B, 0) besides.
+h'(B) is unsigned in HW bits. For S the step shift needs only the loop gain
+of the lane patterns of S with G and B held. The row sum of that part is
+4 (c_1(S, S) + c_d(S, S)), which is bounded with one product:
+
+.. code-block:: text
+
+   a_S    = abs(w_1(S)) + abs(w_d(S))                (WW bits, unsigned)
+   s_row  = trunc(a_S * a_S, EF) << 2                (HW bits, unsigned)
+
+The freeze test of section 5.3.3 needs E(G, G, 0), E(G, B, 0) and E(B, B, 0)
+besides.
 
 5.3.3 Freezes
 ^^^^^^^^^^^^^
@@ -394,16 +403,21 @@ from the other fields.
    b_freeze   = det < (prod_DW(h_G, P2) >>> B_DET_SHIFT)
                 or c_P(B, B) + 2 * c_d(B, B) < (P2 >>> B_SENS_SHIFT)
    s_freeze   = s_gain < (P2 >>> S_SENS_SHIFT)
-   b_alt_hold = d = 3 or c_P(B, B) + 4 * c_d(B, B) < (P2 >>> ALT_SHIFT)
+   b_alt_hold = d = 3
 
 det is the part of B's sensitivity that G does not share, cross-multiplied
 so that no divide is needed. It is exactly zero on any single tone, where
 every weight of B is 2 cos(w) times that of G. The second B test covers bands
 symmetric about fs/4 and white noise, where B is seen only through the pair
-sums that it shares with S. s_gain is the sensitivity of e_s to S. In
-b_alt_hold blocks no statistic observes the alternating B pattern (weights
-(-1)^m), which the hold pass then removes (section 6.5). The shifts are the
-fields of FREEZE (interface specification, section 5.8), 10 at reset.
+sums that it shares with S. B_SENS_SHIFT is 4 at reset because the
+converter's front end tilts every band, so a band centred on fs/4 (noise
+over 0.15 to 0.35 of the full rate) keeps R(1) near 0.03 R(0) and a
+threshold of 2^-10 P^2 would never freeze B there. s_gain is the own-pair
+sensitivity of S. In lag-3 blocks no statistic observes the alternating B
+pattern (weights (-1)^m), which the hold pass then removes (section 6.5).
+In lag-2 blocks the far sums observe it, and where they are too weak the
+second B test has frozen B already. The shifts are the fields of FREEZE
+(interface specification, section 5.8).
 
 5.3.4 Step shifts
 ^^^^^^^^^^^^^^^^^
@@ -415,12 +429,13 @@ gain of section 5.3.2 counted once more:
 .. code-block:: text
 
    r_G = 5
-   r_S = L(s_gain) - EF + 6                 (0 when s_gain <= 0)
+   r_S = L(s_row) - C                        (0 when s_row = 0)
    r_B = L(h'(B)) - C                        (0 when h'(B) = 0)
 
-One LSB of G moves e_g by 16 c with c = P/2^L(P) below 2, one LSB of S moves
-e_s by up to 32 s_gain/2^EF (the alternating pattern), and trunc(e_b, r_B)
-is at most half the Gauss-Newton step of B. The shifts are 6 bits, signed.
+One LSB of G moves e_g by 16 c with c = P/2^L(P) below 2, and trunc(e_s,
+r_S) and trunc(e_b, r_B) are at most half the Gauss-Newton step of S and B
+for every lane pattern, with the other fields held. The shifts are 6 bits,
+signed.
 
 5.3.5 Schedule
 ^^^^^^^^^^^^^^
@@ -429,7 +444,8 @@ Pass 1 reads the lanes as before and adds three mean products per lane
 (c(m, d - 1), c(m, d) and c(m, d + 1)) to the two it had. After the
 normalization it takes 20 cycles: the eleven weight products and s_gain are
 issued one per cycle, h'(B) and h_G, h_B and h_GB are added as the products
-return, and the three prod_DW products follow. The verdict is
+return, s_row is issued in the cycle that waits for the last of these sums,
+and the three prod_DW products follow. The verdict is
 issued once all of them have been compared, before the first error of pass
 2. These are the 20 cycles counted in SEQ_LEN.
 
@@ -478,24 +494,21 @@ Pass 2 forms the errors of lanes 0 to LANES-1 in order.
    e_k = sat(trunc(mean[m] - A_mean, n - KF))
    e_g = norm(pw[m] - P)
    s   = norm(pr[m] - pr[m-1])
-   h   = norm(pw[m+1] - pw[m-1])
-   e_s = sat(trunc(R0 * s - ((R1 * h) >>> 1), EF))
+   f   = norm(fr[m] - fr[m-d])
+   e_s = sat(trunc(w_1(S) * s + w_d(S) * f, EF))
    u   = norm(pr[m] + pr[m-1] - 2 * A_pair)
    v   = norm(fr[m] + fr[m-d] - 2 * A_far)
    e_b = sat_GW(trunc(w_P(B) * e_g, EF) + trunc(w_1(B) * u, EF)
                 + trunc(w_d(B) * v, EF))
 
-e_b is the gradient of the squared lane-to-lane error of the block's power,
-pair and far sums with respect to B of lane m, which the weights of section
-5.3.1 make exact to first order. Each of its three terms fits in EF + 6
-bits. The pair difference of lane m also holds the gain errors of its
-neighbours, (g[m+1] - g[m-1]) times the lag-one product, which on low-band
-inputs outweighs the skew term. e_s removes it by cross-multiplication with
-the power difference of the neighbours. With two lanes both neighbours are
-one lane, h is zero and m - d is m.
+e_s and e_b are the gradients of the squared lane-to-lane error of the
+block's power, pair and far sums with respect to S and B of lane m, which
+the weights of section 5.3.1 make exact to first order. Each of their terms fits in EF + 6
+bits. With two lanes m - d is
+m, so f is zero.
 
-Each lane takes five multiplies of WW by EW bits (R0 * s, R1 * h and the
-three terms of e_b). The errors are streamed whether or not the block
+Each lane takes five multiplies of WW by EW bits (the two terms of e_s and
+the three of e_b). The errors are streamed whether or not the block
 qualified, with ``last`` set on lane LANES-1. e_k, e_g and e_s are EW bits
 wide and e_b is GW bits wide.
 
@@ -566,17 +579,27 @@ Field  Sign mode                                   Magnitude mode
 =====  ==========================================  ==============================
 K      2^x, x = min(q', Lz(abs(e_k) >> 1))         2^x, x = L(abs(e_k)) - q'
 G      2^x, x = min(q', Lz(trunc(abs(e), r)))      trunc(abs(e), q' + r)
-S      same as G                                   same as G
+S      2^x, x = min(q', max(Lz(trunc(abs(e), r)),  same as G
+       QINIT))
 B      same as G                                   same as G
 =====  ==========================================  ==============================
 
 x is limited to 0 to C - 2, and a magnitude-mode step of G, S or B to 1 to
-2^(C-2) LSB. In sign mode the step is thus capped at the power of two at or
-below the correction that the block itself measured (half the error of K),
-so a step that doubled during a long run of one sign cannot carry a lane past
-the others, and two lanes that close on each other in one block cannot pass.
-In magnitude mode the loop gain of G, S and B is at most 2^-q' on every
-input. Because q is first brought within the bounds of the mode, a change of
+2^(C-2) LSB. QINIT is that of the current gear. In sign mode the step is
+thus capped at the power of two at or below the correction that the block
+itself measured (half the error of K), so a step that doubled during a long
+run of one sign cannot carry a lane past the others, and two lanes that
+close on each other in one block cannot pass. The cap of S acts only on
+steps that grew above 2^QINIT, because r_S is sized for the lane pattern
+that e_s sees most strongly, the alternating one. A smooth skew pattern
+reaches e_s with 2 - 2 cos(2 pi/LANES) of that weight (0.59 at eight lanes,
+0.15 at sixteen), and a cap at every step would move it by a few percent of
+its error per block.
+
+In magnitude mode the loop gain of S and B is at most 2^-q' for every lane
+pattern of the field with the other fields held (section 5.3.4), and that
+of G is at most 2^-q' as well, because r_G = 5 covers the 16 c of e_g.
+Because q is first brought within the bounds of the mode, a change of
 MAGNITUDE or of the gear settings takes effect at the next update of each
 field.
 
@@ -640,7 +663,7 @@ and a hold pass writes every lane of the shadow bank again, one lane per
 cycle, with c - corr clamped to the clamps in force. A frozen block changes
 neither the sum nor the carry.
 
-In a b_alt_hold block (section 5.3.3) the hold pass also removes the
+In a b_alt_hold block (every lag-3 block, section 5.3.3) the hold pass also removes the
 alternating component of B's changes, which no statistic of the block
 observes. With the alternating sum a = sum over m of (-1)^m times the change
 of B in lane m, it forms
@@ -656,7 +679,8 @@ this keeps B unchanged in such a block.
 
 A field is not corrected in a block in which a clamp limited one of its
 lanes in pass 2 (the value before the clamp lay outside it). Its hold pass
-writes c unchanged and the carry is kept. The correction would otherwise
+writes c unchanged and the carry is kept. For B such a block also skips the
+alternating correction and keeps alt_carry. The correction would otherwise
 take back most of the other lanes' moves while the pinned lane cannot move,
 and they would follow about LANES times slower than the step rule intends.
 

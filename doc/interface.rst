@@ -288,10 +288,9 @@ CLIP_LIMIT  24:0     CLIP_LIMIT       16     clipping freeze limit
 GUARD       3:0      REVERT_COUNT     4      bad blocks before a revert
 GUARD       31:16    ACQ_UPDATES      64     updates before tracking
 FREEZE      4:0      B_DET_SHIFT      10     B freeze, sensitivity apart from G
-FREEZE      12:8     B_SENS_SHIFT     10     B freeze, sensitivity outside the
+FREEZE      12:8     B_SENS_SHIFT     4      B freeze, sensitivity outside the
                                              pair sums
 FREEZE      20:16    S_SENS_SHIFT     10     S freeze
-FREEZE      28:24    ALT_SHIFT        10     alternating B hold at lag 2
 ==========  =======  ===============  =====  ===================================
 
 5.9 GEAR_ACQ (0x040) and GEAR_TRK (0x060), RW
@@ -315,37 +314,45 @@ Offset  Bits     Field         ACQ reset  TRK reset  Use
 0x0C    4:0      Q_MIN         6          3          step bounds of S
 0x0C    12:8     Q_MAX         11         6
 0x0C    20:16    Q_INIT        7          6
-0x10    4:0      Q_MIN         0          0          step bounds of B
-0x10    12:8     Q_MAX         3          0
-0x10    20:16    Q_INIT        0          0
+0x10    4:0      Q_MIN         2          0          step bounds of B
+0x10    12:8     Q_MAX         11         3
+0x10    20:16    Q_INIT        7          3
 0x14    31:0     GOOD_BOUND    L<<(C-1)   L<<(C-1)   guard metric bound
 0x18    31:0     REVERT_BOUND  L<<(C+2)   L<<(C+2)   guard metric bound
 0x1C    4:0      SHIFT_MIN     1          2          magnitude-mode shift of K
 0x1C    7:5      SHIFT_SPAN    3          0
-0x1C    12:8     SHIFT_MIN     5          13         magnitude-mode shift of G
+0x1C    12:8     SHIFT_MIN     0          8          magnitude-mode shift of G
 0x1C    15:13    SHIFT_SPAN    7          0
-0x1C    20:16    SHIFT_MIN     8          9          magnitude-mode shift of S
-0x1C    23:21    SHIFT_SPAN    3          0
-0x1C    28:24    SHIFT_MIN     8          16         magnitude-mode shift of B
+0x1C    20:16    SHIFT_MIN     0          7          magnitude-mode shift of S
+0x1C    23:21    SHIFT_SPAN    7          0
+0x1C    28:24    SHIFT_MIN     0          8          magnitude-mode shift of B
 0x1C    31:29    SHIFT_SPAN    7          0
 ======  =======  ============  =========  =========  ==========================
 
 In other builds every step bound is that of the default build plus C - 18,
-the 16-lane builds take a further 2 from Q_MIN of S, and all step bounds are
-limited to 0 to C - 2. BLOCK_LOG2, UP_RUN, LEAK_SHIFT and the word at 0x1C are the same
-in every build. The resulting step bounds (Q_MIN/Q_MAX/Q_INIT) are listed
-below. The reasons are given in section 9.1 of the design specification.
+with the offsets below, and all step bounds are limited to 0 to C - 2.
 
-===========  =======  =======  =======  =====  =====  =====  =====  =====
-Build        ACQ K    ACQ G    ACQ S    ACQ B  TRK K  TRK G  TRK S  TRK B
-===========  =======  =======  =======  =====  =====  =====  =====  =====
-default      2/12/8   6/11/8   6/11/7   0/3/0  0/2/2  2/6/6  3/6/6  0/0/0
-b2w8c14      0/8/4    2/7/4    2/7/3    0/0/0  0/0/0  0/2/2  0/2/2  0/0/0
-b4w14c20     4/14/10  8/13/10  8/13/9   2/5/2  2/4/4  4/8/8  5/8/8  2/2/2
-b16w14c20    4/14/10  8/13/10  6/13/9   2/5/2  2/4/4  4/8/8  3/8/8  2/2/2
-b16w8c14     0/8/4    2/7/4    0/7/3    0/0/0  0/0/0  0/2/2  0/2/2  0/0/0
-b2w14c20     4/14/10  8/13/10  8/13/9   2/5/2  2/4/4  4/8/8  5/8/8  2/2/2
-===========  =======  =======  =======  =====  =====  =====  =====  =====
+* The 16-lane builds take a further 4 from the acquisition Q_MIN of S and 2
+  from the tracking one.
+* The 16-lane builds add 3 to the acquisition Q_MIN of K, and 4, 3 and 3 to
+  the tracking Q_MIN, Q_MAX and Q_INIT of K.
+* The 14-bit builds of two and four lanes take a further 2 from the tracking
+  Q_MIN of G and S.
+
+BLOCK_LOG2, UP_RUN, LEAK_SHIFT and the word at 0x1C are the same in every
+build. The resulting step bounds (Q_MIN/Q_MAX/Q_INIT) are listed below. The
+reasons are given in section 9.1 of the design specification.
+
+===========  =======  =======  =======  =======  =====  =====  =====  =====
+Build        ACQ K    ACQ G    ACQ S    ACQ B    TRK K  TRK G  TRK S  TRK B
+===========  =======  =======  =======  =======  =====  =====  =====  =====
+default      2/12/8   6/11/8   6/11/7   2/11/7   0/2/2  2/6/6  3/6/6  0/3/3
+b2w8c14      0/8/4    2/7/4    2/7/3    0/7/3    0/0/0  0/2/2  0/2/2  0/0/0
+b4w14c20     4/14/10  8/13/10  8/13/9   4/13/9   2/4/4  2/8/8  3/8/8  2/5/5
+b16w14c20    7/14/10  8/13/10  4/13/9   4/13/9   6/7/7  4/8/8  3/8/8  2/5/5
+b16w8c14     1/8/4    2/7/4    0/7/3    0/7/3    0/1/1  0/2/2  0/2/2  0/0/0
+b2w14c20     4/14/10  8/13/10  8/13/9   4/13/9   2/4/4  2/8/8  3/8/8  2/5/5
+===========  =======  =======  =======  =======  =====  =====  =====  =====
 
 In magnitude mode the step state of each field runs from SHIFT_MIN to
 SHIFT_MIN + SHIFT_SPAN (limited to 31) instead of Q_MIN to Q_MAX, and starts
