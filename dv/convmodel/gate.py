@@ -58,27 +58,34 @@ PROPOSED = {
             "steps": [(2, 12, 8), (6, 11, 8), (6, 11, 7), (2, 11, 7)], "good": 1, "revert": 8},
     "trk": {"block_log2": 16, "up_run": 3, "leak": 0,
             "steps": [(0, 2, 2), (2, 6, 6), (3, 6, 6), (0, 3, 3)], "good": 1, "revert": 8},
-    "acq_updates": 64, "revert_count": 4, "freeze": (10, 10, 10, 10),
+    "acq_updates": 64, "revert_count": 4, "freeze": (10, 4, 10),
     "low_power": 4, "degen_shift": 6, "coh_shift": 4, "mean_shift": 2,
 }
 
 
-def gear_writes(gears, lanes, coef_w):
+def gear_writes(gears, lanes, coef_w, width):
     """Register writes of a gear set. Step exponents are given for COEF_W 18
     and eight lanes and move with COEF_W, because the mismatch in field LSB
-    scales with it. The skew floor drops by 2 at 16 lanes."""
+    scales with it. The per-build offsets are those of the reset tables."""
     writes = []
     unit = lanes << (coef_w - 1)
     shift = coef_w - 18
-    drop = 2 if lanes > 8 else 0
-    scale = lambda q: min(max(q + shift, 0), coef_w - 2)
+    wide = lanes > 8
     for base, name in ((GEAR_ACQ, "acq"), (GEAR_TRK, "trk")):
         gear = gears[name]
+        tracking = name == "trk"
         writes.append((base, gear["block_log2"] | (gear["up_run"] << 8) | (gear["leak"] << 16)))
-        for field, (q_min, q_max, q_init) in enumerate(gear["steps"]):
-            floor = q_min - drop if field == 2 else q_min
-            writes.append((base + 4 + 4 * field,
-                           scale(floor) | (scale(q_max) << 8) | (scale(q_init) << 16)))
+        for field, bounds in enumerate(gear["steps"]):
+            offset = [shift, shift, shift]
+            if field == 0 and wide:
+                offset = [o + k for o, k in zip(offset, (4, 3, 3) if tracking else (3, 0, 0))]
+            if field == 2 and wide:
+                offset[0] -= 2 if tracking else 4
+            if field in (1, 2) and tracking and width >= 14 and lanes <= 4:
+                offset[0] -= 2
+            q_min, q_max, q_init = (min(max(q + o, 0), coef_w - 2)
+                                    for q, o in zip(bounds, offset))
+            writes.append((base + 4 + 4 * field, q_min | (q_max << 8) | (q_init << 16)))
         writes.append((base + 0x14, int(gear["good"] * unit) & 0xFFFFFFFF))
         writes.append((base + 0x18, int(gear["revert"] * unit) & 0xFFFFFFFF))
     writes.append((GUARD, gears["revert_count"] | (gears["acq_updates"] << 16)))
@@ -277,7 +284,7 @@ def run_case(spec, args, driver, gears):
     samples, overrange, equations = prepare(case, spec, lane_file)
 
     # engine
-    writes = gear_writes(gears, lanes, coef_w) if gears else []
+    writes = gear_writes(gears, lanes, coef_w, width) if gears else []
     if "preset_b" in spec:
         lane, value = spec["preset_b"]
         writes.append((BANK_SHADOW + 0x10 * lane + 12, value & 0xFFFFFFFF))

@@ -76,8 +76,8 @@ def tracking_only(gears):
 
 def sensitivities(driver, spec, periodic_file, bank, gears):
     """Error per field LSB, from a deterministic periodic record."""
-    lanes, _, coef_w = gate.BUILDS[spec["build"]]
-    base_writes = gate.gear_writes(tracking_only(gears), lanes, coef_w)
+    lanes, width, coef_w = gate.BUILDS[spec["build"]]
+    base_writes = gate.gear_writes(tracking_only(gears), lanes, coef_w, width)
     clocks = 3 * ((1 << gears["trk"]["block_log2"]) + 128) + 64
     base = run(driver, spec, periodic_file, clocks, base_writes + bank_writes(bank, lanes), False)[-1]
     alpha = {}
@@ -136,7 +136,7 @@ def main():
     driver = gate.build_driver(args.build_dir, args.model)
     gears = gate.PROPOSED
     spec = dict({s["name"]: s for s in gate.gate_cases()}[args.case])
-    lanes, _, coef_w = gate.BUILDS[spec["build"]]
+    lanes, width, coef_w = gate.BUILDS[spec["build"]]
 
     # long record and its optimum
     spec["words"] = args.words
@@ -166,8 +166,8 @@ def main():
 def track(driver, spec, lane_file, words, case, optimum, alpha, weights, minimum, period, gears,
           mode):
     """Tracking from the optimum in one mode, predicted against measured."""
-    lanes, _, coef_w = gate.BUILDS[spec["build"]]
-    writes = gate.gear_writes(tracking_only(gears), lanes, coef_w) + bank_writes(optimum, lanes)
+    lanes, width, coef_w = gate.BUILDS[spec["build"]]
+    writes = gate.gear_writes(tracking_only(gears), lanes, coef_w, width) + bank_writes(optimum, lanes)
     writes += [(gate.GEAR_ACQ + GEAR_MAG, mag_word(MAG_TRK)),
                (gate.GEAR_TRK + GEAR_MAG, mag_word(MAG_TRK))]
     blocks = run(driver, spec, lane_file, words, writes, True, mode == "magnitude")
