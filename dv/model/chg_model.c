@@ -367,9 +367,11 @@ int chg_ref_error(int lanes, int width, int coef_w,
   det  = product(h_g, h_b, err_frac, det_w) - product(h_gb, h_gb, err_frac, det_w);
   s_gain = product(r0, w_s1, err_frac, prod_w);
 
-  /* bound on the row sum of S with G and B held, one product for two */
+  /* Bound on the row sum of S with G and B held, one product for two. The
+   * pair term of e_s carries R0, up to twice its normalized unit, so the
+   * bound takes 8 where the plain gradient would take 4. */
   s_span = magnitude_of(w_s1) + magnitude_of(w_sd);
-  s_row  = 4 * product(s_span, s_span, err_frac, row_w);
+  s_row  = 8 * product(s_span, s_span, err_frac, row_w);
 
   b_freeze = norm.valid &&
              (det < shift_down(product(h_g, p2, err_frac, det_w), b_det_shift) ||
@@ -378,7 +380,7 @@ int chg_ref_error(int lanes, int width, int coef_w,
   s_freeze = norm.valid && s_gain < shift_down(p2, s_sens_shift);
   alt_hold = norm.valid && d == 3;
 
-  /* step shifts: G and S from their own error forms, B from its row sum */
+  /* step shifts: G fixed, S and B from their row bounds */
   shift[CHG_FIELD_K] = 0;
   shift[CHG_FIELD_G] = G_SHIFT;
   shift[CHG_FIELD_S] = s_row > 0 ? leading_one(s_row) - coef_w : 0;
@@ -427,13 +429,20 @@ int chg_ref_error(int lanes, int width, int coef_w,
   for (m = 0; m < lanes; m++) {
     int    before = (m + lanes - 1) % lanes;
     int    behind = (m + lanes - d) % lanes;
+    int    after  = (m + 1) % lanes;
     wide_t ek  = sat_symmetric(trunc_shift((wide_t)mean[m] - a_mean, n - k_frac), err_w);
     wide_t ep  = normalize(&norm, pw[m] - p);
     wide_t e1p = normalize(&norm, pr[m] + pr[before] - 2 * a_pair);
     wide_t e1m = normalize(&norm, pr[m] - pr[before]);
+    wide_t eh  = normalize(&norm, pw[after] - pw[before]);
     wide_t edm = normalize(&norm, fr[m] - fr[behind]);
     wide_t edp = normalize(&norm, fr[m] + fr[behind] - 2 * a_far);
-    wide_t es  = sat_symmetric(trunc_shift(w_s1 * e1m + w_sd * edm, err_frac), err_w);
+    wide_t e1s = sat_symmetric(trunc_shift(r0 * e1m - shift_down(r1 * eh, 1), err_frac), err_w);
+    wide_t es;
+
+    /* S gradient, its pair difference taken without the neighbours' gain */
+    es = sat_symmetric(trunc_shift(w_s1 * e1s, err_frac) + trunc_shift(w_sd * edm, err_frac),
+                       err_w);
     wide_t gb;
 
     gb = sat_symmetric(trunc_shift(w_bp * ep, err_frac) + trunc_shift(w_b1 * e1p, err_frac)
@@ -770,8 +779,8 @@ static const int mag_acq_reset[FIELDS][2] = {
 
 static const int mag_trk_reset[FIELDS][2] = {
   { 2, 0 },
-  { 8, 0 },
-  { 7, 0 },
+  { 3, 0 },
+  { 0, 0 },
   { 8, 0 }
 };
 

@@ -279,32 +279,35 @@ static void test_error_formulas(struct bench *b)
     /* Power alone: B's weights are 4 R(1) = 0 on power and R(0) + R(2) = 1 on
      * the pair sums, its row sum is 6 and its shift 6. It sees nothing
      * outside the pair sums, so it is frozen. The alternating hold acts at
-     * lag 3 only. S has weights 1 and 0, its row bound 4 and shift 6, G
+     * lag 3 only. S has weights 1 and 0, its row bound 8 and shift 7, G
      * the fixed 5. */
     { "power only, lag 2", 4, 2,
       { 4195304, 4193304, 4194304, 4194304 },
       { 0, 0, 0, 0 }, { 0, 0, 0, 0 }, 0, 0, 0x0C0,
-      { 1000, -1000, 0, 0 }, { 0, 0, 0, 0 }, { 0, 0, 0, 0 }, { 5, 6, 6 }, 2000 },
+      { 1000, -1000, 0, 0 }, { 0, 0, 0, 0 }, { 0, 0, 0, 0 }, { 5, 7, 6 }, 2000 },
     /* R(1) 0.5, R(2) 0.25, R(3) 0, R(4) -0.25 at lag 3: B's weights are 2,
-     * 1.25 and 0, S's 0.75 on the pair and 0.5 on the far difference. At
-     * four lanes the far sums at +-3 fall on the pair distances, and B's row
-     * sum is 18.625. S's row bound is 4 * 1.25^2 = 6.25, shift 6. The G and
-     * B fit keeps det 4.5 against h_G P^2 = 4.5, so nothing is frozen, and
-     * every lag-3 block holds the alternating B. */
+     * 1.25 and 0, S's 0.75 on the pair and 0.5 on the far difference. The
+     * pair term of S is the pair difference less a quarter of the
+     * neighbours' power difference (400, -300, 200, -300). At four lanes the
+     * far sums at +-3 fall on the pair distances, and B's row sum is 18.625.
+     * S's row bound is 8 * 1.25^2 = 12.5, shift 7. The G and B fit keeps det
+     * 4.5 against h_G P^2 = 4.5, so nothing is frozen, and every lag-3 block
+     * holds the alternating B. */
     { "every weight, lag 3", 4, 3,
       { 4194704, 4193904, 4194304, 4194304 },
       { 2097352, 2096952, 2097252, 2097052 },
       { 300, -300, 0, 0 }, 4194304, -4194304, 0x1040,
-      { 400, -400, 0, 0 }, { 525, -450, 225, -300 }, { 925, -800, -125, 0 }, { 5, 6, 8 },
+      { 400, -400, 0, 0 }, { 600, -375, 150, -375 }, { 925, -800, -125, 0 }, { 5, 7, 8 },
       4150 },
     /* A tone at a sixth of the full rate on two lanes: R(1) 0.5, R(2) -0.5,
      * R(3) -1. B's weights equal G's (2 cos w = 1), det is zero and B is
-     * frozen. S has the pair weight 1.5 alone, its row bound 9 and shift 7. */
+     * frozen. Both neighbours are one lane, so the pair term of S is the
+     * pair difference, weighted 1.5. S's row bound is 18 and its shift 8. */
     { "tone, two lanes", 2, 2,
       { 4194404, 4194204 },
       { 2097192, 2097112 },
       { -2097092, -2097212 }, 4194304, -8388608, 0x0C0,
-      { 100, -100 }, { 120, -120 }, { 140, -140 }, { 5, 7, 7 }, 440 }
+      { 100, -100 }, { 120, -120 }, { 140, -140 }, { 5, 8, 7 }, 440 }
   };
   size_t index;
 
@@ -587,7 +590,7 @@ static void test_gear_mag_reset(struct bench *b)
     bench_open(b, builds[index][0], builds[index][1], builds[index][2]);
     acq = reg_read(b, CHG_GEAR_ACQ + CHG_GEAR_MAG);
     trk = reg_read(b, CHG_GEAR_TRK + CHG_GEAR_MAG);
-    CHECK(b, acq == 0xE0E0E061u && trk == 0x08070802u, "C%d GEAR MAG 0x%X 0x%X",
+    CHECK(b, acq == 0xE0E0E061u && trk == 0x08000302u, "C%d GEAR MAG 0x%X 0x%X",
           builds[index][2], acq, trk);
     reg_write(b, CHG_GEAR_TRK + CHG_GEAR_MAG, 0xFFFFFFFFu);
     trk = reg_read(b, CHG_GEAR_TRK + CHG_GEAR_MAG);
