@@ -376,13 +376,15 @@ B is a Gershgorin bound on the loop gain of any lane pattern of B:
    h'(B) = sum over F' in G, S, B and k = 0 .. LANES-1 of abs(E(B, F', k))
 
 h'(B) is unsigned in HW bits. For S the step shift needs only the loop gain
-of the lane patterns of S with G and B held. The row sum of that part is
-4 (c_1(S, S) + c_d(S, S)), which is bounded with one product:
+of the lane patterns of S with G and B held. The pair term of e_s (section
+5.5) carries R0, which is below twice its normalized unit, so the row sum of
+that part is below 8 c_1(S, S) + 4 c_d(S, S) and is bounded with one
+product:
 
 .. code-block:: text
 
    a_S    = abs(w_1(S)) + abs(w_d(S))                (WW bits, unsigned)
-   s_row  = trunc(a_S * a_S, EF) << 2                (HW bits, unsigned)
+   s_row  = trunc(a_S * a_S, EF) << 3                (HW bits, unsigned)
 
 The freeze test of section 5.3.3 needs E(G, G, 0), E(G, B, 0) and E(B, B, 0)
 besides.
@@ -494,8 +496,10 @@ Pass 2 forms the errors of lanes 0 to LANES-1 in order.
    e_k = sat(trunc(mean[m] - A_mean, n - KF))
    e_g = norm(pw[m] - P)
    s   = norm(pr[m] - pr[m-1])
+   h   = norm(pw[m+1] - pw[m-1])
+   t   = sat(trunc(R0 * s - ((R1 * h) >>> 1), EF))
    f   = norm(fr[m] - fr[m-d])
-   e_s = sat(trunc(w_1(S) * s + w_d(S) * f, EF))
+   e_s = sat(trunc(w_1(S) * t, EF) + trunc(w_d(S) * f, EF))
    u   = norm(pr[m] + pr[m-1] - 2 * A_pair)
    v   = norm(fr[m] + fr[m-d] - 2 * A_far)
    e_b = sat_GW(trunc(w_P(B) * e_g, EF) + trunc(w_1(B) * u, EF)
@@ -503,14 +507,20 @@ Pass 2 forms the errors of lanes 0 to LANES-1 in order.
 
 e_s and e_b are the gradients of the squared lane-to-lane error of the
 block's power, pair and far sums with respect to S and B of lane m, which
-the weights of section 5.3.1 make exact to first order. Each of their terms fits in EF + 6
-bits. With two lanes m - d is
-m, so f is zero.
+the weights of section 5.3.1 make exact to first order. Each of their terms
+fits in EF + 6 bits. The pair difference of lane m also holds the gain
+errors of its neighbours, (g[m+1] - g[m-1]) times the lag-one product,
+which on low-band inputs outweighs the skew term. t removes it by
+cross-multiplication with the power difference of the neighbours before
+the pair term of e_s is weighted, so the pair term is R0 times that of the
+gradient. With two lanes both neighbours are one lane, h is zero and m - d
+is m, so f is zero.
 
-Each lane takes five multiplies of WW by EW bits (the two terms of e_s and
-the three of e_b). The errors are streamed whether or not the block
-qualified, with ``last`` set on lane LANES-1. e_k, e_g and e_s are EW bits
-wide and e_b is GW bits wide.
+Each lane takes seven multiplies of WW by EW bits (R0 * s, R1 * h, the two
+terms of e_s and the three of e_b). R0 * s and R1 * h must be formed before
+w_1(S) * t, so t adds one multiply to the depth of the lane's error. The
+errors are streamed whether or not the block qualified, with ``last`` set on
+lane LANES-1. e_k, e_g, t and e_s are EW bits wide and e_b is GW bits wide.
 
 5.6 Guard metric
 ----------------
@@ -632,10 +642,11 @@ acquisition, clears the update count, sets every q to the acquisition QINIT
 uses the reset value of QINIT in either mode, and a write of MAGNITUDE does
 not reload q. When magnitude mode is set after reset without a commit, the
 first update of each field therefore brings the reset QINIT within the shift
-bounds (section 6.2). On the default build K starts at shift 4, G at 8 and S
-and B at 8, instead of 1, 5, 8 and 8, so the first few acquisition blocks of
-K and G take steps up to 8 times smaller than from SHIFT_MIN. Software that
-wants the start at SHIFT_MIN commits a bank after setting MAGNITUDE.
+bounds (section 6.2). On the default build K starts at shift 4 and G, S and
+B at 7, instead of 1 and 0, so the first few acquisition blocks take steps up
+to 8 times (K) and 128 times (G, S and B) smaller than from SHIFT_MIN.
+Software that wants the start at SHIFT_MIN commits a bank after setting
+MAGNITUDE.
 
 The reset start is kept on purpose. A reload of q at SHIFT_MIN on a change of
 MAGNITUDE was tried, and in the top-level ``outlier`` test in magnitude mode
@@ -804,8 +815,8 @@ In magnitude mode the step of G, S and B is the error shifted right by q +
 r, where r is the block's step shift of section 5.3.4. With alpha the error
 per LSB of the field, the loop gain of one update is alpha * 2^-(q+r), which
 r keeps at or below 2^-q on every input: for G alpha is 16 c with c below 2
-and r = 5, for S alpha is at most 32 s_gain/2^EF (the alternating pattern),
-and for B the row sum h'(B) bounds the gain of every lane pattern of B. The
+and r = 5, and for S and B the row bounds s_row and h'(B) bound the gain of
+every lane pattern of the field. The
 shift bounds therefore no longer depend on the input, and the acquisition
 gear starts G, S and B at q = 0. K keeps its power-of-two step
 2^(L(abs(e_k)) - q), whose mean gain over a mantissa spread evenly in log is
@@ -888,9 +899,20 @@ k/LANES reaches e_s with the weight 2 - 2cos(2*pi*k/LANES): 4 for the
 alternating pattern, 0.59 for the smoothest one at eight lanes and 0.15 at
 16. The one-step limit cycle of the alternating pattern then hides a smooth
 error of about 26 steps at 16 lanes, so the 16-lane builds take 2 from QMIN
-of S (the weight ratio of 3.85 to eight lanes, rounded to a power of two).
-The resulting reset values are listed in the interface specification,
-section 5.9.
+of S in tracking (the weight ratio of 3.85 to eight lanes, rounded to a
+power of two) and 4 in acquisition, which sets most of the settling within
+2^21 words there (the low tone at sixteen lanes ended 10.5 dB above the
+optimum with 2 and 21.2 dB with 0, ``make gate`` with the proposed gears).
+
+At sixteen lanes the block means carry the input near multiples of fs/16
+into e_k, so K takes 3 more on its acquisition QMIN and 4, 3 and 3 more on
+its tracking bounds (noise over 0.02 to 0.08 on b16w14c20 ended 9.1 dB
+above the optimum against 11.9 dB with the default offsets, K 1226 against
+1982 LSB rms from its optimum). On the 14-bit builds of two and four lanes
+the tracking floors of G and S leave a limit cycle on a tone near -102 dBc,
+above the 14-bit optimum, so both take 2 less (the low tone on b4w14c20
+ended 16.9 dB below the optimum against 4.9 dB above). The resulting reset
+values are listed in the interface specification, section 5.9.
 
 9.2 Algorithm gate
 ------------------

@@ -321,9 +321,9 @@ Offset  Bits     Field         ACQ reset  TRK reset  Use
 0x18    31:0     REVERT_BOUND  L<<(C+2)   L<<(C+2)   guard metric bound
 0x1C    4:0      SHIFT_MIN     1          2          magnitude-mode shift of K
 0x1C    7:5      SHIFT_SPAN    3          0
-0x1C    12:8     SHIFT_MIN     0          8          magnitude-mode shift of G
+0x1C    12:8     SHIFT_MIN     0          3          magnitude-mode shift of G
 0x1C    15:13    SHIFT_SPAN    7          0
-0x1C    20:16    SHIFT_MIN     0          7          magnitude-mode shift of S
+0x1C    20:16    SHIFT_MIN     0          0          magnitude-mode shift of S
 0x1C    23:21    SHIFT_SPAN    7          0
 0x1C    28:24    SHIFT_MIN     0          8          magnitude-mode shift of B
 0x1C    31:29    SHIFT_SPAN    7          0
