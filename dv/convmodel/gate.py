@@ -45,6 +45,10 @@ TAIL_WORDS = 1 << 16
 # spur figure of an output without spur bins
 NO_SPUR_DB = -2000.0
 CONVERGE_WORDS = 1 << 21
+SETTLE_DB = 1.0
+# B of the cases without bandwidth mismatch, rms LSB from its least-squares
+# value at C = 18, scaled with 2^(C - 18)
+B_FIT_LSB = 64
 
 # ============================================================================
 # Gears
@@ -133,6 +137,13 @@ def gate_cases():
     cases.append({"name": "low14-2", "build": "b2w14c20", "signal": "noise:0:0.03@-16",
                   "expect": "target"})
 
+    # B on a band centred on fs/4 without bandwidth mismatch, where the front
+    # end's tilt alone makes B visible outside the pair sums
+    for build in ("default", "b16w14c20"):
+        lanes = BUILDS[build][0]
+        cases.append({"name": f"midfit-{lanes}", "build": build, "signal": "noise:0.15:0.35@-16",
+                      "mismatch_off": "bandwidth", "expect": "target", "b_fit": True})
+
     # other builds
     for build in ("b2w8c14", "b16w8c14", "b4w14c20"):
         for tag, signal in (("band", "noise:0.02:0.08@-16"), ("low", "noise:0:0.05@-16"),
@@ -181,6 +192,8 @@ def make_case(spec, words):
         mismatch.gain[:] = 0.0
         mismatch.offset[:] = 0.0
         mismatch.skew[:] = 0.0
+    if spec.get("mismatch_off") == "bandwidth":
+        mismatch.bandwidth[:] = 0.0
     return cm.Case(build, mismatch, cm.Signal.parse(spec["signal"]), words,
                    spec.get("signal_seed", "heron"))
 
@@ -372,6 +385,30 @@ def run_case(spec, args, driver, gears):
     outside = np.nonzero(track[:, 1] > steady + 1.0)[0]
     converge = int(track[outside[-1] + 1, 0]) if len(outside) and outside[-1] + 1 < len(track) \
         else (int(track[0, 0]) if not len(outside) else None)
+    # A tone's quantization error is periodic and correlated with its image,
+    # so the bank partly cancels it and the computed curve, which adds the
+    # two as powers, sits above the output. Tones are therefore measured on
+    # the input corrected over 2^16 words with the bank active in each
+    # block. A tone's spur keeps falling below the optimum, so it has settled
+    # once every later block stays within SETTLE_DB of the higher of the
+    # optimum and its own steady level.
+    measured = None
+    if case.signal.is_tone():
+        measured = []
+        for row in blocks:
+            start = row["clock"] - 7
+            out, _ = cm.correct_fixed(window_of(start - 1, TAIL_WORDS + 2), bank_of(row, "A"),
+                                      case.build)
+            measured.append(measure(out[1:-1])["spur_db"])
+        measured = np.array(measured)
+        level = max(spur_out["optimum"]["spur_db"], float(np.median(measured[-quarter:])))
+        above = np.nonzero(measured > level + SETTLE_DB)[0]
+        if not len(above):
+            converge = int(track[0, 0])
+        elif above[-1] + 1 < len(track):
+            converge = int(track[above[-1] + 1, 0])
+        else:
+            converge = None
     outside_coef = np.nonzero(track[:, 2] > steady_coef + 1.0)[0]
     converge_coef = int(track[outside_coef[-1] + 1, 0]) \
         if len(outside_coef) and outside_coef[-1] + 1 < len(track) \
@@ -419,6 +456,8 @@ def run_case(spec, args, driver, gears):
         "coef_spur": coef, "out_spur": {k: v["spur_db"] for k, v in spur_out.items()},
         "out_floor": spur_out["optimum"]["floor_db"],
         "steady": float(steady), "steady_coef": float(steady_coef),
+        "measured_track": None if measured is None else [round(float(v), 2) for v in measured],
+        "b_fit": spec.get("b_fit", False), "coef_w": coef_w,
         "converge": converge, "converge_coef": converge_coef,
         "seconds": round(time.time() - started, 1), "exact_words": exact, "metrics": metrics,
         "b_rule": (rule_checked, rule_broken),
@@ -483,7 +522,12 @@ def verdicts(result):
         failed.append("spur %.1f dB above the optimum" % (out["after"] - out["optimum"]))
     if expect == "target" and (result["converge"] is None
                                or result["converge"] > CONVERGE_WORDS):
-        failed.append("not within 1 dB of its steady state in %d words" % CONVERGE_WORDS)
+        failed.append("not settled in %d words" % CONVERGE_WORDS)
+    if result["b_fit"]:
+        bound = B_FIT_LSB << (result["coef_w"] - 18)
+        if result["error"]["B"] > bound:
+            failed.append("B %.0f LSB rms from its least-squares value, bound %d"
+                          % (result["error"]["B"], bound))
     if "0.02:0.08" in result["signal"] and out["before"] - out["after"] < 20.0:
         failed.append("spur reduction %.1f dB" % (out["before"] - out["after"]))
     return failed
