@@ -41,8 +41,18 @@ CASES = (("a", "band-8", "noise 0.02-0.08"),
          ("h", "tone-16", "b16w14c20 tone"),
          ("i", "band-b2w8c14", "b2w8c14 noise"),
          ("j", "tone-b2w8c14", "b2w8c14 tone"),
-         ("k", "bandwidth-8", "bandwidth 3%, 0-0.45"))
+         ("k", "bandwidth-8", "bandwidth 3%, 0-0.45"),
+         ("l", "flat373-8", "noise 0-0.373"),
+         ("m", "tone-8", "tone, magnitude"),
+         ("n", "band-8", "noise 0.02-0.08, magnitude"),
+         ("o", "tone-2", "b2w14c20 tone, magnitude"),
+         ("p", "band-2", "b2w14c20 noise, magnitude"))
 REDUCTION_CASE = "a"
+
+# Magnitude-mode cases pass +magnitude=1 and count only when the measure
+# test confirms the mode in its log.
+MAGNITUDE_CASES = ("m", "n", "o", "p")
+MAGNITUDE_LINE = "measure: magnitude mode"
 
 # Bandwidth alone, drawn within +-3% of the front-end corner, on wideband
 # noise. B moves slowly, so the run is four times the settling target and
@@ -66,11 +76,13 @@ def gate_spec(name):
 # RTL run
 # ============================================================================
 
-def simulate(args, spec, lane_file, out_file, log_file, words):
+def simulate(args, spec, lane_file, out_file, log_file, words, magnitude):
     seed_name = spec.get("mismatch_seed", "kestrel")
     command = args.sim_command.format(seed=zlib.crc32(seed_name.encode()) & 0x7FFFFFFF,
                                       seed_name=seed_name, cfg=cfg_name(spec["build"]),
                                       stim_file=lane_file, out_file=out_file, words=words)
+    if magnitude:
+        command += " +magnitude=1"
     started = time.time()
     try:
         run = subprocess.run(command, shell=True, cwd=gate.ROOT, capture_output=True, text=True,
@@ -83,8 +95,11 @@ def simulate(args, spec, lane_file, out_file, log_file, words):
         handle.write(command + "\n" + output)
     verdicts = [line for line in output.splitlines() if line.startswith(("PASS", "FAIL"))]
     passed = code == 0 and bool(verdicts) and verdicts[-1].startswith("PASS: test measure")
-    return {"passed": passed, "verdict": verdicts[-1] if verdicts else "no verdict line",
-            "seconds": round(seconds, 1), "command": command}
+    verdict = verdicts[-1] if verdicts else "no verdict line"
+    if passed and magnitude and MAGNITUDE_LINE not in output:
+        passed, verdict = False, "magnitude mode not confirmed by the measure test"
+    return {"passed": passed, "verdict": verdict, "seconds": round(seconds, 1),
+            "command": command}
 
 
 def cfg_name(build):
@@ -101,10 +116,10 @@ def spur_of(block, case):
     return cm.measure_spur(block, case.signal, 1 << 16, "blackmanharris")["spur_db"]
 
 
-def settle_point(spurs, steady):
+def settle_point(spurs, level):
     """End word of the first window after which every window stays within
-    SETTLE_DB above the steady level, None if the last one is outside."""
-    outside = np.nonzero(np.asarray(spurs) > steady + SETTLE_DB)[0]
+    SETTLE_DB above level, None if the last one is outside."""
+    outside = np.nonzero(np.asarray(spurs) > level + SETTLE_DB)[0]
     if not len(outside):
         return WINDOW_WORDS
     if outside[-1] + 1 >= len(spurs):
@@ -120,11 +135,14 @@ def run_case(label, name, title, args):
         for values in (case.mismatch.gain, case.mismatch.offset, case.mismatch.skew):
             values[:] = 0.0
     words = max(args.words, CASE_WORDS.get(label, 0))
-    lane_file = os.path.abspath(os.path.join(args.build_dir, f"{name}.txt"))
-    out_file = os.path.abspath(os.path.join(args.build_dir, f"{name}.out"))
-    log_file = os.path.join(args.build_dir, f"{name}.log")
+    magnitude = label in MAGNITUDE_CASES
+    stem = f"{name}-magnitude" if magnitude else name
+    lane_file = os.path.abspath(os.path.join(args.build_dir, f"{stem}.txt"))
+    out_file = os.path.abspath(os.path.join(args.build_dir, f"{stem}.out"))
+    log_file = os.path.join(args.build_dir, f"{stem}.log")
     result = {"case": label, "name": name, "title": title, "signal": spec["signal"],
-              "build": spec["build"], "words": words, "lane_file_words": FILE_WORDS}
+              "build": spec["build"], "words": words, "lane_file_words": FILE_WORDS,
+              "magnitude": magnitude}
 
     # lane file and least-squares fit, shared with the gate
     samples, _, equations = gate.prepare(case, spec, lane_file)
@@ -132,7 +150,7 @@ def run_case(label, name, title, args):
     # RTL against the C model, every output word recorded
     if os.path.exists(out_file):
         os.remove(out_file)
-    result["sim"] = simulate(args, spec, lane_file, out_file, log_file, words)
+    result["sim"] = simulate(args, spec, lane_file, out_file, log_file, words, magnitude)
     result["sim"]["words_per_s"] = round(words / max(result["sim"]["seconds"], 1e-3))
     if not result["sim"]["passed"]:
         result["problem"] = f"simulation failed ({result['sim']['verdict']}), see {log_file}"
@@ -165,13 +183,19 @@ def run_case(label, name, title, args):
     result["after"] = spur_of(out[first:], case)
     result["optimum"] = spur_of(optimum_out[1:-1], case)
 
-    # settling on consecutive windows, steady level from those past the target
+    # Settling on consecutive windows, steady level from those past the
+    # target. A tone's spur keeps falling below the optimum, so it settles
+    # against the higher of the optimum and its steady level.
     spurs = [spur_of(out[start:start + WINDOW_WORDS], case)
              for start in range(0, words - WINDOW_WORDS + 1, WINDOW_WORDS)]
     tail = spurs[STEADY_FROM.get(label, SETTLE_WORDS) // WINDOW_WORDS:]
     result["windows"] = [round(s, 2) for s in spurs]
     result["steady"] = float(np.median(tail))
-    result["settle"] = settle_point(spurs, result["steady"])
+    level = result["steady"]
+    if case.signal.is_tone():
+        level = max(level, result["optimum"])
+    result["settle_level"] = level
+    result["settle"] = settle_point(spurs, level)
     return result
 
 
