@@ -899,10 +899,10 @@ k/LANES reaches e_s with the weight 2 - 2cos(2*pi*k/LANES): 4 for the
 alternating pattern, 0.59 for the smoothest one at eight lanes and 0.15 at
 16. The one-step limit cycle of the alternating pattern then hides a smooth
 error of about 26 steps at 16 lanes, so the 16-lane builds take 2 from QMIN
-of S in tracking (the weight ratio of 3.85 to eight lanes, rounded to a
-power of two) and 4 in acquisition, which sets most of the settling within
-2^21 words there (the low tone at sixteen lanes ended 10.5 dB above the
-optimum with 2 and 21.2 dB with 0, ``make gate`` with the proposed gears).
+of S (the weight ratio of 3.85 to eight lanes, rounded to a power of two).
+Taking 4 in acquisition moved the high tone at sixteen lanes from 5.3 to 9.5
+dB below the optimum and noise over 0.02 to 0.08 from 11.2 to 12.5 dB above
+it (``make gate`` with a model variant), so it was not kept.
 
 At sixteen lanes the block means carry the input near multiples of fs/16
 into e_k, so K takes 3 more on its acquisition QMIN and 4, 3 and 3 more on
@@ -1012,48 +1012,48 @@ run on the revised forms.
 9.3 Targets on the RTL
 ----------------------
 
-The figures of this section were measured on the RTL of the former design,
-which drove B from D and had the former step rule, and have not been
-measured again since sections 5.3 and 6.2 were revised. Eleven cases were
-replayed through the RTL from reset (``make targets``),
-3 x 2^20 words each (2^23 for the bandwidth case), with the C model checking
-every word. The spur after adaptation is measured on the last 2^16 words,
-and settling on consecutive windows of 2^16 words against the median of
-those past 2^21 words (the last quarter for the bandwidth case). The figures
-are given below with the customer's targets, which apply to the default
-build. The two other builds are held to them as goals.
+The customer's targets are measured on the RTL by replaying cases of the
+gate through the top-level testbench from reset (``make targets``), 3 x 2^20
+words each (2^23 for the bandwidth case), with the C model checking every
+output word. The spur after adaptation is measured on the last 2^16 words.
+Settling is measured on consecutive windows of 2^16 words: a case has
+settled at the end of the first window after which every window stays
+within 1 dB of its steady level, the median of the windows past 2^21 words
+(the last quarter for the bandwidth case). The spur of a tone keeps falling
+below the optimum, so its steady level is not defined by the run, and a
+tone has settled once every window stays within 1 dB of the higher of the
+optimum and that median. The targets apply to the default build, and the
+other builds are held to them as goals.
 
-=========  ====================  ==========================  ============================  ===========
-Build      Case                  Spur before/after/optimum   Figures                       Targets
-=========  ====================  ==========================  ============================  ===========
-default    noise 0.02-0.08       -25.1 / -56.9 / -57.4       +0.48 dB, 31.8 dB reduction,  met
-                                                             settled in 0.88M
-default    noise 0-0.05          -25.2 / -56.3 / -56.4       +0.12 dB, settled in 0.38M    met
-default    tone at -1 dBFS       -38.8 / -103.1 / -89.8      -13.33 dB, settled in 1.94M   met
-default    noise at -30 dBFS     -11.2 / -11.2 / -42.5       +31.30 dB, every block        missed
-                                                             frozen as coherent
-default    noise at -12.2 dBFS   -28.9 / -60.0 / -61.3       +1.33 dB, 31.0 dB reduction,  met
-                                                             settled in 1.25M
-default    tone at -10 dBFS      -31.0 / -107.8 / -80.4      -27.45 dB, settled in 2.25M   settling
-                                                                                           missed
-default    bandwidth alone,      -54.2 / -59.0 / -61.8       +2.82 dB, settled in 2.56M    both missed
-           noise 0-0.45
-b16w14c20  noise 0.02-0.08       -28.9 / -56.8 / -67.6       +10.75 dB, 27.9 dB            residual
-                                                             reduction, settled in 1.19M   missed
-b16w14c20  tone at -1 dBFS       -40.5 / -102.6 / -109.3     +6.64 dB, settled in 2.44M    both missed
-b2w8c14    noise 0.02-0.08       -27.6 / -32.9 / -30.5       -2.35 dB, 5.2 dB reduction,   reduction
-                                                             settled in 1.38M              missed
-b2w8c14    tone at -1 dBFS       -42.4 / -53.0 / -49.9       -3.07 dB, settled in 2.31M    settling
-                                                                                           missed
-=========  ====================  ==========================  ============================  ===========
+The cases are listed below. The magnitude-mode cases pass ``+magnitude=1``
+to the testbench's measure test, and count only when the test reports the
+mode in its log.
 
-The first figure is the residual spur against the optimum (target 1.5 dB).
-The RTL and the C model agree word for word, but the replay enables the
-engine at another cycle, so its blocks fall on other stretches of the record
-than in the gate. On the tone at -10 dBFS the spur keeps falling far below
-the optimum, so it comes within 1 dB of its own steady state only after
-2.25M samples per lane. At -30 dBFS every block is frozen as coherent with
-the reset MEAN_SHIFT (section 9.2). Section 10 lists the misses.
+=====  =========  ============================  =========  ================
+Case   Build      Input                         Mode       Figures
+=====  =========  ============================  =========  ================
+a      default    noise 0.02-0.08               sign       to be measured
+b      default    noise 0-0.05                  sign       to be measured
+c      default    tone at -1 dBFS               sign       to be measured
+d      default    noise at -30 dBFS             sign       to be measured
+e      default    noise at -12.2 dBFS           sign       to be measured
+f      default    tone at -10 dBFS              sign       to be measured
+g      b16w14c20  noise 0.02-0.08               sign       to be measured
+h      b16w14c20  tone at -1 dBFS               sign       to be measured
+i      b2w8c14    noise 0.02-0.08               sign       to be measured
+j      b2w8c14    tone at -1 dBFS               sign       to be measured
+k      default    bandwidth alone, noise 0-0.45 sign       to be measured
+l      default    noise 0-0.373                 sign       to be measured
+m      default    tone at -1 dBFS               magnitude  to be measured
+n      default    noise 0.02-0.08               magnitude  to be measured
+o      b2w14c20   tone at -1 dBFS               magnitude  to be measured
+p      b2w14c20   noise 0.02-0.08               magnitude  to be measured
+=====  =========  ============================  =========  ================
+
+The figures of every case are the residual spur against the optimum (target
+1.5 dB), the settling point (target 2^21 words) and, for the noise over 0.02
+to 0.08, the reduction of the spur (target 20 dB). The RTL has not been
+measured on the forms of sections 5 and 6 yet.
 
 9.4 Error forms of G and S
 --------------------------

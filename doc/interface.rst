@@ -332,8 +332,7 @@ Offset  Bits     Field         ACQ reset  TRK reset  Use
 In other builds every step bound is that of the default build plus C - 18,
 with the offsets below, and all step bounds are limited to 0 to C - 2.
 
-* The 16-lane builds take a further 4 from the acquisition Q_MIN of S and 2
-  from the tracking one.
+* The 16-lane builds take a further 2 from Q_MIN of S.
 * The 16-lane builds add 3 to the acquisition Q_MIN of K, and 4, 3 and 3 to
   the tracking Q_MIN, Q_MAX and Q_INIT of K.
 * The 14-bit builds of two and four lanes take a further 2 from the tracking
@@ -349,7 +348,7 @@ Build        ACQ K    ACQ G    ACQ S    ACQ B    TRK K  TRK G  TRK S  TRK B
 default      2/12/8   6/11/8   6/11/7   2/11/7   0/2/2  2/6/6  3/6/6  0/3/3
 b2w8c14      0/8/4    2/7/4    2/7/3    0/7/3    0/0/0  0/2/2  0/2/2  0/0/0
 b4w14c20     4/14/10  8/13/10  8/13/9   4/13/9   2/4/4  2/8/8  3/8/8  2/5/5
-b16w14c20    7/14/10  8/13/10  4/13/9   4/13/9   6/7/7  4/8/8  3/8/8  2/5/5
+b16w14c20    7/14/10  8/13/10  6/13/9   4/13/9   6/7/7  4/8/8  3/8/8  2/5/5
 b16w8c14     1/8/4    2/7/4    0/7/3    0/7/3    0/1/1  0/2/2  0/2/2  0/0/0
 b2w14c20     4/14/10  8/13/10  8/13/9   4/13/9   2/4/4  2/8/8  3/8/8  2/5/5
 ===========  =======  =======  =======  =======  =====  =====  =====  =====

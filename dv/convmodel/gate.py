@@ -84,7 +84,7 @@ def gear_writes(gears, lanes, coef_w, width):
             if field == 0 and wide:
                 offset = [o + k for o, k in zip(offset, (4, 3, 3) if tracking else (3, 0, 0))]
             if field == 2 and wide:
-                offset[0] -= 2 if tracking else 4
+                offset[0] -= 2
             if field in (1, 2) and tracking and width >= 14 and lanes <= 4:
                 offset[0] -= 2
             q_min, q_max, q_init = (min(max(q + o, 0), coef_w - 2)

@@ -790,9 +790,7 @@ static const int k_wide_acq[3] = { 3, 0, 0 };
 static const int k_wide_trk[3] = { 4, 3, 3 };
 
 /* Every field moves with the coefficient width. The skew floor drops at 16
- * lanes, where the smoothest skew pattern reaches e_s 4x weaker than at 8,
- * and drops twice as far in acquisition, which sets most of the 2^21-word
- * settling there.
+ * lanes, where the smoothest skew pattern reaches e_s 4x weaker than at 8.
  * The 14-bit builds of two and four lanes track G and S with floors 2 lower,
  * below the tone limit cycle that the default floors leave. */
 static unsigned step_reset(const struct chg_model *m, int tracking, int field, int which)
@@ -801,7 +799,7 @@ static unsigned step_reset(const struct chg_model *m, int tracking, int field, i
   int shift = m->coef_w - STEP_BASE_COEF_W;
 
   if (field == (int)CHG_FIELD_S && which == 0 && m->lanes > 8)
-    shift -= (tracking ? 2 : 4) * (log2_of(m->lanes) - 3);
+    shift -= 2 * (log2_of(m->lanes) - 3);
   if (field == (int)CHG_FIELD_K && m->lanes > 8)
     shift += tracking ? k_wide_trk[which] : k_wide_acq[which];
   if ((field == (int)CHG_FIELD_G || field == (int)CHG_FIELD_S) && tracking && which == 0

@@ -551,9 +551,9 @@ static void test_gear_reset(struct bench *b)
     { 4, 14, 20,
       { 0x20Eu, 0x0A0E04u, 0x0A0D08u, 0x090D08u, 0x090D04u, 0x200000u, 0x1000000u },
       { 0x310u, 0x040402u, 0x080802u, 0x080803u, 0x050502u, 0x200000u, 0x1000000u } },
-    /* every field 2 higher, the skew floor 4 and 2 lower and K raised at 16 lanes */
+    /* every field 2 higher, the skew floor 2 lower and K raised at 16 lanes */
     { 16, 14, 20,
-      { 0x20Eu, 0x0A0E07u, 0x0A0D08u, 0x090D04u, 0x090D04u, 0x800000u, 0x4000000u },
+      { 0x20Eu, 0x0A0E07u, 0x0A0D08u, 0x090D06u, 0x090D04u, 0x800000u, 0x4000000u },
       { 0x310u, 0x070706u, 0x080804u, 0x080803u, 0x050502u, 0x800000u, 0x4000000u } },
     /* every field 4 lower, K raised at 16 lanes */
     { 16, 8, 14,
