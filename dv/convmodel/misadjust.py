@@ -22,7 +22,7 @@ POWER_FACTOR = 1.0 / (2.0 * np.log(2.0))
 PERTURB = {"K": 4096, "G": 2048, "S": 2048, "B": 2048}
 
 # tracking shifts of the magnitude mode (SHIFT_MIN, SHIFT_SPAN) for K, G, S, B
-MAG_TRK = [(2, 0), (8, 0), (7, 0), (8, 0)]
+MAG_TRK = [(2, 0), (3, 0), (0, 0), (8, 0)]
 GEAR_MAG = 0x1C
 CTRL_ENABLE = 0x1
 CTRL_MAGNITUDE = 0x2
