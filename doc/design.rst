@@ -599,12 +599,12 @@ x is limited to 0 to C - 2, and a magnitude-mode step of G, S or B to 1 to
 thus capped at the power of two at or below the correction that the block
 itself measured (half the error of K), so a step that doubled during a long
 run of one sign cannot carry a lane past the others, and two lanes that
-close on each other in one block cannot pass. The cap of S acts only on
-steps that grew above 2^QINIT, because r_S is sized for the lane pattern
-that e_s sees most strongly, the alternating one. A smooth skew pattern
-reaches e_s with 2 - 2 cos(2 pi/LANES) of that weight (0.59 at eight lanes,
-0.15 at sixteen), and a cap at every step would move it by a few percent of
-its error per block.
+close on each other in one block cannot pass (for S, not with a step above
+2^QINIT). The cap of S acts only on such steps, because r_S is sized for
+the lane pattern that e_s sees most strongly, the alternating one. A smooth
+skew pattern reaches e_s with 2 - 2 cos(2 pi/LANES) of that weight (0.59 at
+eight lanes, 0.15 at sixteen), and a cap at every step would move it by a
+few percent of its error per block.
 
 In magnitude mode the loop gain of S and B is at most 2^-q' for every lane
 pattern of the field with the other fields held (section 5.3.4), and that
@@ -833,8 +833,7 @@ to a proportional update of gain g, gives
 
 as long as the shifted error is mostly above one LSB. Below that the
 increment is one LSB and the update is the sign update with delta = 1. The prediction takes the
-larger of the two. The tracking shift is the smallest that keeps V near the
-sign-mode figure with tau within a few hundred blocks.
+larger of the two.
 
 The predicted and measured figures below were taken on the C model
 (``make misadjust``) with noise over 0.02 to 0.08 of the full rate, 127
@@ -847,20 +846,26 @@ the blocks. B is frozen in every block of this input and is left out.
 =====  ============  =========  =====  ===========  ===========  ===========
 Field  sigma_c, LSB  Mode       Step   tau, blocks  V predicted  V measured
 =====  ============  =========  =====  ===========  ===========  ===========
-K      2.9           sign       q 0    4            1.9          3.8
-K                    magnitude  q 2    4            1.9          2.7
+K      2.9           sign       q 0    4            1.9          3.2
+K      9.2           magnitude  q 2    6            7.3          99.3
 G      1299          sign       q 2    407          1217         1126
-G                    magnitude  q 8    371          914          1005
-S      521           sign       q 3    82           2358         5187
-S                    magnitude  q 7    652          83           97
+G      1363          magnitude  q 3    12           83741        66908
+S      4149          sign       q 3    650          5284         5161
+S      4438          magnitude  q 0    15           693792       415682
 =====  ============  =========  =====  ===========  ===========  ===========
 
-The predicted excess spur is -81.7 dBc in sign mode and -85.3 dBc in
-magnitude mode, and the measured one -83.9 dBc and -86.5 dBc. All are more
-than 20 dB below the spur left by the least-squares bank at the output
-(-57.5 dBc, set by the 12-bit quantization), so the misadjustment costs less
-than 0.1 dB there. The magnitude-mode S of the tracking gear (tau of 652
-blocks) is slower than the sign-mode one.
+In sign mode the predicted excess spur is -79.8 dBc and the measured one
+-83.7 dBc, more than 20 dB below the spur left by the least-squares bank at
+the output (-57.5 dBc, set by the 12-bit quantization), so the
+misadjustment costs less than 0.1 dB there. The magnitude-mode tracking
+shifts of G and S (3 and 0) were set on the gate instead, where tracking
+starts from the bank that acquisition left and has about 16 blocks of 2^16
+words to remove its error within 2^21 words: noise over 0.02 to 0.08 ended
+2.5 dB above the optimum with the shifts 4 and 5, 1.9 dB with 4 and 3 and
+0.7 dB with 3 and 0 (``make gate GATE_OPTIONS=--magnitude`` on model variants). Their
+time constants are 12 and 15 blocks, and their misadjustment is -65.2 dBc
+measured (-59.4 dBc predicted), which costs about 0.6 dB at the output on
+this input in a long run.
 
 The same analysis sets the reset gears of every build. The block length does
 not change the trade-off between V and tau. The error noise per block falls
@@ -902,112 +907,154 @@ error of about 26 steps at 16 lanes, so the 16-lane builds take 2 from QMIN
 of S (the weight ratio of 3.85 to eight lanes, rounded to a power of two).
 Taking 4 in acquisition moved the high tone at sixteen lanes from 5.3 to 9.5
 dB below the optimum and noise over 0.02 to 0.08 from 11.2 to 12.5 dB above
-it (``make gate`` with a model variant), so it was not kept.
+it (``make gate`` on a model variant), so it was not kept.
 
 At sixteen lanes the block means carry the input near multiples of fs/16
 into e_k, so K takes 3 more on its acquisition QMIN and 4, 3 and 3 more on
-its tracking bounds (noise over 0.02 to 0.08 on b16w14c20 ended 9.1 dB
-above the optimum against 11.9 dB with the default offsets, K 1226 against
-1982 LSB rms from its optimum). On the 14-bit builds of two and four lanes
-the tracking floors of G and S leave a limit cycle on a tone near -102 dBc,
-above the 14-bit optimum, so both take 2 less (the low tone on b4w14c20
-ended 16.9 dB below the optimum against 4.9 dB above). The resulting reset
+its tracking bounds. Noise over 0.02 to 0.08 on b16w14c20 then ends 11.2 dB
+above the optimum with K 1226 LSB rms from its optimum, against 14.0 dB and
+1884 LSB with the default offsets (``make gate``, the latter on a model
+variant). On the 14-bit builds of two and four lanes the tracking floors of
+G and S leave a limit cycle on a tone above the 14-bit optimum, so both take
+2 less. The low tone on b4w14c20 then ends 14.7 dB below the optimum,
+against 2.8 dB below with the default floors. The resulting reset
 values are listed in the interface specification, section 5.9.
 
 9.2 Algorithm gate
 ------------------
 
-The C model was run in closed loop on the converter model (``make gate``):
-mismatch drawn within gain +-1%, offset +-0.5% of full scale, skew +-0.3% of
-the sample period and bandwidth +-3% (seed kestrel), 2^21 words from reset
-with the reset gears. The bandwidth cases (bw) keep the bandwidth mismatch
-and set the others to zero, and the switched case runs the low tone for the
+The C model was run in closed loop on the converter model (``make gate``,
+and ``make gate GATE_OPTIONS=--magnitude`` for magnitude mode): mismatch
+drawn within gain +-1%, offset +-0.5% of full scale, skew +-0.3% of the
+sample period and bandwidth +-3% (seed kestrel), 2^21 words from reset with
+the reset gears. The bandwidth cases (bw) keep the bandwidth mismatch and set
+the others to zero, the cases marked "no bw" set the bandwidth mismatch to
+zero and keep the others, and the switched case runs the low tone for the
 first half of the record and noise over 0 to 0.45 of the full rate for the
-second. Noise is at -16 dBFS rms and tones at -1 dBFS. The spur is measured
-on the corrected output over its last 2^16 words, against the same datapath
-run with the least-squares bank. The interleaving error is the power of the
-corrected lanes' deviation from their lane-average response, inside the
-signal band as well, relative to the signal, for the engine's bank and for
-the least-squares bank. White noise fills the band and leaves no spur bins,
-so its excess is that of the interleaving error. B is the rms distance of B
-from its least-squares value over the lanes, in LSB, after removing the lane
-mean. Frozen counts the qualified blocks (of 79) with S frozen, with B
-frozen and with the alternating B hold. Settled is the word after which the
-spur stays within 1 dB of its steady level. A case is met when the excess
-is at most 1.5 dB and it settled within 2^21 words.
+second. Noise is at -16 dBFS rms and tones at -1 dBFS.
 
-The main list was run at eight lanes (default build) in both modes and at
-two (b2w14c20) and sixteen lanes (b16w14c20) in sign mode, with the results
-below. low14 is noise over 0 to 0.03 of the full rate on the 14-bit
-two-lane build.
+The spur is measured on the corrected output over its last 2^16 words,
+against the same datapath run with the least-squares bank, and the excess is
+their difference. White noise fills the band and leaves no spur bins, so its
+excess (marked e) is that of the interleaving error, the power of the
+corrected lanes' deviation from their lane-average response relative to the
+signal. B is the rms distance of B from its least-squares value over the
+lanes, in LSB, after removing the lane mean. Frozen counts the qualified
+blocks (of 79) with S frozen, with B frozen and with the alternating B hold.
 
-==============  =====  =========  =================  ======  ===============  =====  =========  =======  ======
-Case            Lanes  Mode       Spur after / opt   Excess  Error after/opt  B      Frozen     Settled  Result
-==============  =====  =========  =================  ======  ===============  =====  =========  =======  ======
-flat 0-0.373    8      sign       -56.0 / -59.1      +3.14   -49.1 / -60.4    1035   0/0/40     0.85M    missed
-flat 0-0.115    8      sign       -55.5 / -56.0      +0.52   -59.5 / -93.4    783    0/0/40     0.36M    met
-flat 0-0.05     8      sign       -56.2 / -56.4      +0.27   -67.1 / -115.5   704    0/79/40    0.30M    met
-flat 0.02-0.08  8      sign       -56.8 / -57.5      +0.68   -60.0 / -102.2   702    0/79/40    0.79M    met
-flat 0.15-0.35  8      sign       -50.6 / -55.5      +4.86   -48.1 / -60.9    1103   0/0/40     0.88M    missed
-flat 0.40-0.48  8      sign       -50.1 / -50.4      +0.27   -50.6 / -51.3    1540   0/39/40    0.54M    met
-white           8      sign       -                  +5.81   -46.3 / -52.1    914    0/0/40     0.02M    missed
-bw 0-0.28       8      sign       -55.2 / -58.5      +3.21   -51.6 / -70.5    700    0/0/40     0.69M    missed
-bw 0-0.45       8      sign       -57.2 / -61.8      +4.57   -46.7 / -56.6    929    0/0/40     1.01M    missed
-tone low        8      sign       -116.0 / -89.8     -26.16  -90.8 / -        0      0/79/40    0.65M    met
-tone high       8      sign       -87.4 / -93.7      +6.33   -86.8 / -        0      0/79/40    1.27M    missed
-tone, noise     8      sign       -58.3 / -61.4      +3.09   -48.4 / -55.0    730    0/62/40    0.39M    missed
-flat 0-0.373    8      magnitude  -52.5 / -59.1      +6.58   -47.2 / -60.4    857    0/0/40     0.74M    missed
-flat 0-0.115    8      magnitude  -53.9 / -56.0      +2.08   -56.4 / -93.4    692    0/0/40     0.61M    missed
-flat 0-0.05     8      magnitude  -55.8 / -56.4      +0.68   -67.5 / -115.5   704    0/79/40    0.27M    met
-flat 0.02-0.08  8      magnitude  -54.7 / -57.5      +2.79   -56.0 / -102.2   702    0/79/40    0.72M    missed
-flat 0.15-0.35  8      magnitude  -49.0 / -55.5      +6.42   -47.3 / -60.9    968    0/0/40     0.57M    missed
-flat 0.40-0.48  8      magnitude  -49.2 / -50.4      +1.18   -49.4 / -51.3    1681   0/39/40    0.50M    met
-white           8      magnitude  -                  +8.24   -43.9 / -52.1    1473   0/0/40     0.02M    missed
-bw 0-0.28       8      magnitude  -53.8 / -58.5      +4.63   -51.1 / -70.5    697    0/0/40     0.91M    missed
-bw 0-0.45       8      magnitude  -57.3 / -61.8      +4.47   -48.6 / -56.6    820    0/0/40     0.74M    missed
-tone low        8      magnitude  -118.2 / -89.8     -28.43  -90.8 / -        0      0/79/40    0.69M    met
-tone high       8      magnitude  -90.0 / -93.7      +3.66   -88.4 / -        0      0/79/40    1.09M    missed
-tone, noise     8      magnitude  -57.5 / -61.4      +3.85   -49.0 / -55.0    746    0/62/40    0.36M    missed
-flat 0-0.373    2      sign       -71.0 / -71.7      +0.66   -70.2 / -72.2    67     0/0/0      1.01M    met
-flat 0-0.115    2      sign       -73.2 / -73.4      +0.19   -87.3 / -107.6   549    0/0/0      0.33M    met
-flat 0-0.05     2      sign       -76.8 / -76.9      +0.09   -92.3 / -130.2   1743   0/79/0     0.49M    met
-flat 0.02-0.08  2      sign       -75.6 / -76.1      +0.55   -85.0 / -116.7   1737   0/79/0     0.87M    met
-flat 0.15-0.35  2      sign       -104.9 / -106.4    +1.51   -62.8 / -72.6    1719   0/68/0     1.77M    missed
-flat 0.40-0.48  2      sign       -62.1 / -62.2      +0.16   -62.5 / -62.7    3083   0/0/0      0.30M    met
-white           2      sign       -                  +4.08   -59.4 / -63.5    994    0/0/0      0.02M    missed
-bw 0-0.28       2      sign       -64.7 / -69.6      +4.91   -61.0 / -74.9    1992   0/0/0      1.15M    missed
-bw 0-0.45       2      sign       -60.4 / -75.4      +15.06  -51.2 / -61.0    4111   0/0/0      0.87M    missed
-tone low        2      sign       -132.4 / -103.9    -28.52  -109.1 / -       0      0/79/0     0.69M    met
-tone high       2      sign       -135.7 / -106.1    -29.65  -107.1 / -       0      0/79/0     1.27M    met
-tone, noise     2      sign       -69.7 / -75.8      +6.15   -54.8 / -66.5    2393   0/62/0     0.30M    missed
-low14           2      sign       -78.7 / -78.4      -0.36   -100.5 / -143.7  1744   0/79/0     0.58M    met
-flat 0-0.373    16     sign       -52.8 / -61.7      +8.90   -45.7 / -56.6    5745   0/0/40     0.79M    missed
-flat 0-0.115    16     sign       -56.3 / -68.1      +11.73  -53.7 / -89.5    5176   0/0/40     1.01M    missed
-flat 0-0.05     16     sign       -62.8 / -67.5      +4.64   -60.2 / -111.5   4051   0/79/40    1.21M    missed
-flat 0.02-0.08  16     sign       -55.6 / -67.6      +11.95  -52.8 / -98.2    4041   0/79/40    0.61M    missed
-flat 0.15-0.35  16     sign       -49.0 / -58.9      +9.83   -44.2 / -57.1    7967   0/0/40     0.63M    missed
-flat 0.40-0.48  16     sign       -46.5 / -49.2      +2.70   -44.7 / -47.5    8398   0/39/40    0.47M    missed
-white           16     sign       -                  +5.70   -42.7 / -48.4    5849   0/0/40     0.02M    missed
-bw 0-0.28       16     sign       -54.1 / -67.8      +13.70  -48.4 / -67.3    4954   0/0/40     0.99M    missed
-bw 0-0.45       16     sign       -54.2 / -60.7      +6.55   -44.1 / -53.4    5140   0/0/40     0.90M    missed
-tone low        16     sign       -76.9 / -109.3     +32.38  -77.0 / -        0      0/79/40    1.15M    missed
-tone high       16     sign       -54.2 / -109.0     +54.82  -54.2 / -        0      0/79/40    1.01M    missed
-tone, noise     16     sign       -53.7 / -58.8      +5.13   -45.1 / -51.2    4431   0/62/40    0.58M    missed
-==============  =====  =========  =================  ======  ===============  =====  =========  =======  ======
+Settling is taken on the spur of each block's active bank. For noise it is
+the bank's computed spur plus the output's quantization floor, and a case
+has settled at the first block after which that figure stays within 1 dB of
+its median over the last quarter of the record. A tone's quantization error
+is periodic and correlated with its image, so the bank partly cancels it,
+and the computed figure, which adds the two as powers, was 15 dB above the
+measured one at the end of the low tone at eight lanes (-86.4 against
+-101.3 dBc). A tone is
+therefore measured on the input corrected with each block's bank over
+2^16 words, and has settled once every later block stays within 1 dB of the
+higher of the optimum and its own median. A case is met when the excess is
+at most 1.5 dB and it settled within 2^21 words, noise over 0.02 to 0.08
+must also reduce the spur by 20 dB, and the cases without bandwidth
+mismatch must leave B within 64 * 2^(C-18) LSB rms of its least-squares
+value.
+
+The main list was run at two (b2w14c20), eight (default) and sixteen lanes
+(b16w14c20) in both modes, with the results below. low14 is noise over 0 to
+0.03 of the full rate on the 14-bit two-lane build.
+
+================  =====  =======  ====  =======  ======  =========  ====  =======  ======
+Case              Lanes  Sign     B     Settled  Result  Magnitude  B     Settled  Result
+================  =====  =======  ====  =======  ======  =========  ====  =======  ======
+flat 0-0.373      8      +3.49    1012  0.83M    missed  +3.65      858   1.21M    missed
+flat 0-0.115      8      +0.82    783   0.36M    met     +0.63      702   1.21M    met
+flat 0-0.05       8      +0.38    704   0.28M    met     +0.29      704   0.31M    met
+flat 0.02-0.08    8      +1.06    702   0.82M    met     +0.69      702   1.21M    met
+flat 0.15-0.35    8      +3.55    1020  0.98M    missed  +2.12      730   1.27M    missed
+flat 0.40-0.48    8      +0.45    1554  0.52M    met     +0.09      1690  1.21M    met
+white             8      +5.79 e  918   0.02M    missed  +9.05 e    1523  0.02M    missed
+bw 0-0.28         8      +3.19    703   0.60M    missed  +2.01      698   1.27M    missed
+bw 0-0.45         8      +4.78    920   1.01M    missed  +2.42      805   1.02M    missed
+tone low          8      -15.70   0     1.21M    met     -28.84     0     0.88M    met
+tone high         8      -13.01   0     1.34M    met     -26.46     0     0.94M    met
+tone, noise       8      +2.91    731   1.02M    missed  +1.09      744   1.15M    met
+0.15-0.35, no bw  8      +2.49    446   0.91M    missed  +0.46      96    1.21M    missed
+flat 0-0.373      2      +0.74    67    1.02M    met     +4.99      1111  -        missed
+flat 0-0.115      2      +0.18    536   0.83M    met     +0.43      872   0.31M    met
+flat 0-0.05       2      +0.09    1743  1.09M    met     +0.10      1743  0.36M    met
+flat 0.02-0.08    2      +0.54    1737  0.90M    met     +0.57      1737  0.33M    met
+flat 0.15-0.35    2      +1.76    1767  1.77M    missed  +2.41      1767  1.15M    missed
+flat 0.40-0.48    2      +0.17    3089  0.30M    met     +0.21      3438  0.28M    met
+white             2      +4.43 e  994   0.02M    missed  +8.98 e    1272  0.02M    missed
+bw 0-0.28         2      +4.87    1992  1.21M    missed  +7.12      1857  1.59M    missed
+bw 0-0.45         2      +15.02   4112  0.87M    missed  +11.17     2492  -        missed
+tone low          2      -16.99   0     1.40M    met     -32.39     0     0.63M    met
+tone high         2      -13.08   0     1.40M    met     -19.88     0     1.34M    met
+tone, noise       2      +6.00    2393  0.30M    missed  +8.01      1855  -        missed
+low14             2      -0.35    1744  1.01M    met     -0.38      1744  1.90M    met
+flat 0-0.373      16     +8.38    5789  0.83M    missed  +8.46      6600  1.21M    missed
+flat 0-0.115      16     +10.54   5216  1.01M    missed  +7.92      4896  1.27M    missed
+flat 0-0.05       16     +8.25    4051  1.09M    missed  +2.90      4051  1.21M    missed
+flat 0.02-0.08    16     +11.17   4041  1.15M    missed  +7.71      4041  1.27M    missed
+flat 0.15-0.35    16     +6.95    5152  0.71M    missed  +6.47      4276  1.27M    missed
+flat 0.40-0.48    16     +2.04    8271  0.52M    missed  +0.91      9263  0.88M    met
+white             16     +5.81 e  5808  0.02M    missed  +5.71 e    5588  0.02M    missed
+bw 0-0.28         16     +12.90   4911  0.99M    missed  +11.39     4283  1.21M    missed
+bw 0-0.45         16     +6.50    4987  0.85M    missed  +5.87      5087  1.09M    missed
+tone low          16     -9.35    0     1.40M    met     +32.61     0     1.21M    missed
+tone high         16     -5.32    0     1.46M    met     +44.99     0     1.21M    missed
+tone, noise       16     +5.29    4445  0.39M    missed  +3.55      4307  1.15M    missed
+0.15-0.35, no bw  16     +5.64    1198  0.88M    missed  +4.90      996   1.27M    missed
+================  =====  =======  ====  =======  ======  =========  ====  =======  ======
 
 The cases on which B is frozen at eight lanes (noise over 0 to 0.05 and
-0.02 to 0.08, the tones) meet the targets as they did on the former design,
-and B now moves on every wideband case, where it was frozen before. Runs of
-2^23 words at eight lanes ended 5.0 dB above the optimum on noise over 0 to
-0.373 (B 1754 LSB from its least-squares value) and 1.70 dB above with
-bandwidth mismatch alone over 0 to 0.28 (B 693 LSB). At sixteen lanes S ends
-far from its optimum on every case. With the step cap of S taken off, the
-low tone at sixteen lanes ended 13.4 dB above the optimum (S 56 LSB rms)
-and the high tone 29.0 dB above (S 247 LSB), against 32.4 and 54.8 dB with
-it, because the smooth skew patterns reach e_s with a small fraction of the
-weight that sets r_S. The misses are listed in section 10. The other
-builds, the input level sweep and the long cases of ``make gate`` were not
-run on the revised forms.
+0.02 to 0.08, the tones) and noise over 0 to 0.115 and 0.40 to 0.48 meet
+the targets in both modes, and the tones at sixteen lanes meet them in sign
+mode. The misses are listed with their reasons in section 10.
+
+The other builds, the input level sweep and the long runs (2^23 words) were
+run in both modes as goals, with the results below. Their settling is not
+held, and noise over 0.02 to 0.08 must reduce the spur by 20 dB on every
+build. The level-c cases set the input so that the leading-one factor c of
+the block power is 1.05 to 1.95, and level-over is -11 dBFS.
+
+=====================  =====  ==========  ====  =======  ======  ==========  ====  =======  ======
+Case                   Lanes  Sign        B     Settled  Result  Magnitude   B     Settled  Result
+=====================  =====  ==========  ====  =======  ======  ==========  ====  =======  ======
+band-b2w8c14           2      -7.32       54    0.16M    missed  +0.12       35    0.13M    missed
+low-b2w8c14            2      -1.50       27    0.16M    met     +0.18       23    0.13M    met
+tone-b2w8c14           2      -0.11       0     1.96M    met     -11.42      0     1.52M    met
+band-b16w8c14          16     +0.75       63    0.16M    missed  +0.68       63    0.13M    missed
+low-b16w8c14           16     +0.81       63    0.14M    met     +1.15       63    0.13M    met
+tone-b16w8c14          16     -2.50       0     -        met     -3.38       0     -        met
+band-b4w14c20          4      +0.53       2904  0.36M    met     +0.53       2904  0.61M    met
+low-b4w14c20           4      +0.09       2910  0.36M    met     +0.09       2910  0.63M    met
+tone-b4w14c20          4      -14.69      0     1.40M    met     -17.74      0     1.34M    met
+level-30               8      +31.31      702   0.02M    missed  +31.31      702   0.02M    missed
+level-24               8      +0.19       702   0.35M    met     +0.35       702   0.39M    met
+level-20               8      +0.45       702   0.77M    met     +0.44       702   0.94M    met
+level-c1.05            8      +1.00       702   1.09M    met     +1.24       702   1.21M    met
+level-c1.30            8      +1.45       702   1.09M    met     +1.77       702   1.21M    missed
+level-c1.55            8      +1.83       702   1.02M    missed  +1.11       702   1.27M    met
+level-c1.80            8      +1.98       702   1.09M    missed  +1.71       702   1.27M    missed
+level-c1.95            8      +2.18       702   1.15M    missed  +2.02       702   1.21M    missed
+level-over             8      +2.70       702   1.15M    met     +2.87       702   1.27M    met
+tone-30                8      +36.81      0     0.02M    missed  +36.81      0     0.02M    missed
+tone-20                8      -9.60       0     1.59M    met     -6.57       0     1.77M    met
+tone-10                8      -27.22      0     0.38M    met     -25.03      0     0.69M    met
+long-band-8            8      +0.52       702   1.21M    met     +1.30       702   5.78M    met
+long-low-8             8      +0.23       704   0.30M    met     +0.24       704   0.31M    met
+long-tone-8            8      -19.12      0     1.21M    met     -29.59      0     0.88M    met
+long-level-30.0        8      +31.30      702   0.02M    missed  +31.30      702   0.02M    missed
+long-level-12.2        8      +0.88       702   1.84M    met     +2.81       702   -        missed
+=====================  =====  ==========  ====  =======  ======  ==========  ====  =======  ======
+
+The coherent case (noise with a tone at fs/16 on a converter without
+mismatch) froze every block in both modes. With one lane's B started 512
+LSB from the others on a converter without mismatch, B stayed frozen in
+every block over 0 to 0.08 of the full rate in both modes, while over 0 to
+0.28 the lane's B errors pointed toward the others in no more blocks than
+chance would give (z of -1.0 and 1.2 in sign mode, -0.8 and 1.0 in magnitude
+mode, against 3 required), so the wideband cases miss.
 
 9.3 Targets on the RTL
 ----------------------
@@ -1029,63 +1076,109 @@ The cases are listed below. The magnitude-mode cases pass ``+magnitude=1``
 to the testbench's measure test, and count only when the test reports the
 mode in its log.
 
-=====  =========  ============================  =========  ================
-Case   Build      Input                         Mode       Figures
-=====  =========  ============================  =========  ================
-a      default    noise 0.02-0.08               sign       to be measured
-b      default    noise 0-0.05                  sign       to be measured
-c      default    tone at -1 dBFS               sign       to be measured
-d      default    noise at -30 dBFS             sign       to be measured
-e      default    noise at -12.2 dBFS           sign       to be measured
-f      default    tone at -10 dBFS              sign       to be measured
-g      b16w14c20  noise 0.02-0.08               sign       to be measured
-h      b16w14c20  tone at -1 dBFS               sign       to be measured
-i      b2w8c14    noise 0.02-0.08               sign       to be measured
-j      b2w8c14    tone at -1 dBFS               sign       to be measured
-k      default    bandwidth alone, noise 0-0.45 sign       to be measured
-l      default    noise 0-0.373                 sign       to be measured
-m      default    tone at -1 dBFS               magnitude  to be measured
-n      default    noise 0.02-0.08               magnitude  to be measured
-o      b2w14c20   tone at -1 dBFS               magnitude  to be measured
-p      b2w14c20   noise 0.02-0.08               magnitude  to be measured
-=====  =========  ============================  =========  ================
+=====  =========  ==============================  =========  ================
+Case   Build      Input                           Mode       Figures
+=====  =========  ==============================  =========  ================
+a      default    noise 0.02-0.08                 sign       to be measured
+b      default    noise 0-0.05                    sign       to be measured
+c      default    tone at -1 dBFS                 sign       to be measured
+d      default    noise at -30 dBFS               sign       to be measured
+e      default    noise at -12.2 dBFS             sign       to be measured
+f      default    tone at -10 dBFS                sign       to be measured
+g      b16w14c20  noise 0.02-0.08                 sign       to be measured
+h      b16w14c20  tone at -1 dBFS                 sign       to be measured
+i      b2w8c14    noise 0.02-0.08                 sign       to be measured
+j      b2w8c14    tone at -1 dBFS                 sign       to be measured
+k      default    bandwidth alone, noise 0-0.45   sign       to be measured
+l      default    noise 0-0.373                   sign       to be measured
+m      default    tone at -1 dBFS                 magnitude  to be measured
+n      default    noise 0.02-0.08                 magnitude  to be measured
+o      b2w14c20   tone at -1 dBFS                 magnitude  to be measured
+p      b2w14c20   noise 0.02-0.08                 magnitude  to be measured
+=====  =========  ==============================  =========  ================
 
 The figures of every case are the residual spur against the optimum (target
 1.5 dB), the settling point (target 2^21 words) and, for the noise over 0.02
 to 0.08, the reduction of the spur (target 20 dB). The RTL has not been
 measured on the forms of sections 5 and 6 yet.
 
-9.4 Error forms of G and S
---------------------------
+9.4 Evaluation of the two revisions
+-----------------------------------
 
-G and S keep the error forms of the first design (e_g and e_s of section
-5.5), and only B is driven by the gradient of section 5.3.1. The gradient
-forms of G and S, with the same weights and with their own row sums as
-step shifts, were run on the gate first (``make gate``, default build, sign
-mode, reset gears). On the two cases below B is frozen in every block, so
-the difference lies in G and S alone.
+The B estimate of section 5.3 was revised twice on the gate. The first
+revision drove B from the gradient of the power, pair and far sums and kept
+the former e_s with the step shift L(s_gain) - EF + 6, the S cap at every
+step, the alternating B hold at lag 2 under its own threshold and
+B_SENS_SHIFT at 10. The second, described in sections 5 and 6, drives S
+from the gradient on the gain-free pair difference with the row bound
+s_row, caps the S step only above 2^QINIT, holds the alternating B at lag 3
+only, sets B_SENS_SHIFT to 4, and changes the reset gears of section 9.1.
+The excess of both on the main list is given below (``make gate`` and
+``make gate GATE_OPTIONS=--magnitude``, same draw and records).
 
-===============  ===========================  ===========================
-Case             Gradient G and S             e_g and e_s
-===============  ===========================  ===========================
-noise 0.02-0.08  +2.02 dB, S 996 LSB rms      +0.68 dB, S 624 LSB rms
-tone at -1 dBFS  +16.60 dB, S 169 LSB rms     -26.16 dB, S 16 LSB rms
-===============  ===========================  ===========================
+==============  =======  =======  =======  =======  =======  =======  ========  ========
+Lanes, mode     8, sign  8, sign  8, mag.  8, mag.  2, sign  2, sign  16, sign  16, sign
+Case            first    second   first    second   first    second   first     second
+==============  =======  =======  =======  =======  =======  =======  ========  ========
+flat 0-0.373    +3.14    +3.49    +6.58    +3.65    +0.66    +0.74    +8.90     +8.38
+flat 0-0.115    +0.52    +0.82    +2.08    +0.63    +0.19    +0.18    +11.73    +10.54
+flat 0-0.05     +0.27    +0.38    +0.68    +0.29    +0.09    +0.09    +4.64     +8.25
+flat 0.02-0.08  +0.68    +1.06    +2.79    +0.69    +0.55    +0.54    +11.95    +11.17
+flat 0.15-0.35  +4.86    +3.55    +6.42    +2.12    +1.51    +1.76    +9.83     +6.95
+flat 0.40-0.48  +0.27    +0.45    +1.18    +0.09    +0.16    +0.17    +2.70     +2.04
+white           +5.81 e  +5.79 e  +8.24 e  +9.05 e  +4.08 e  +4.43 e  +5.70 e   +5.81 e
+bw 0-0.28       +3.21    +3.19    +4.63    +2.01    +4.91    +4.87    +13.70    +12.90
+bw 0-0.45       +4.57    +4.78    +4.47    +2.42    +15.06   +15.02   +6.55     +6.50
+tone low        -26.16   -15.70   -28.43   -28.84   -28.52   -16.99   +32.38    -9.35
+tone high       +6.33    -13.01   +3.66    -26.46   -29.65   -13.08   +54.82    -5.32
+tone, noise     +3.09    +2.91    +3.85    +1.09    +6.15    +6.00    +5.13     +5.29
+==============  =======  =======  =======  =======  =======  =======  ========  ========
 
-On a low-band input the pair difference of the S gradient is dominated by
-the gain errors of the neighbouring lanes, which e_s removes by
-cross-multiplication, so the sign of the S gradient follows the noise of G.
-On the tone the row sum of S counts its coupling to G and B, many times its
-own sensitivity there, so the step cap leaves S a few percent of its error
-per block. The same runs without the step caps of G
-and S ended +2.40 dB above the optimum on the noise and 16.1 dB below it on
-the tone, so the cap alone does not explain the noise case.
+The second revision meets the targets on the high tone at eight lanes in
+both modes and on both tones at sixteen lanes in sign mode, where the cap
+at every step had moved the smooth skew patterns by a few percent of their
+error per block. Magnitude mode at eight lanes gains 0.4 to 4.3 dB on every
+noise case but white noise (0.8 dB worse) and now meets noise over 0 to
+0.115 and 0.02 to 0.08 and the tone followed by noise, because its tracking
+gear removes in about 16 blocks the error that acquisition left. The low tone at two and eight lanes ends
+about 11 dB less far below the optimum than before, still 15 dB or more
+below it, and noise over 0 to 0.05 at sixteen lanes ends 3.6 dB further
+above it.
+
+The reasons of the misses that remain are these.
+
+* Wideband noise at every lane count (noise over 0 to 0.373, 0.15 to 0.35,
+  white noise and bandwidth mismatch alone): at the least-squares bank the
+  lanes' own correlations at lags 2 and 3 are not equal (section 10), so the
+  point where every lane error is zero is not the least-squares bank. B
+  settles 700 to 1000 LSB rms from its least-squares value at eight lanes,
+  and G and S settle where the lanes' powers and pair sums are equal for
+  that B. On an intermediate model with the former e_s, a far weight scaled
+  down by 2^2, 2^4 and 2^9 left B 1095 to 1115 LSB from its least-squares
+  value on noise over 0 to 0.373 at eight lanes (1036 without) and moved it
+  further on 0.15 to 0.35 (1586 to 2761 against 1126 LSB), so no weighting
+  of the far errors was kept. B_DET_SHIFT at 4 and 6 changed nothing there.
+* Sixteen lanes on noise: S and G end 1400 to 8000 LSB rms from their
+  optimum. e_s sees a smooth skew pattern with 0.15 of the weight of the
+  alternating one, and the tracking gear has about 16 blocks within 2^21
+  words. Lower tracking floors of S made no difference on an intermediate
+  model.
+* Magnitude mode at sixteen lanes on the tones (32.6 and 45.0 dB above the
+  optimum): the magnitude step is proportional to e_s with the gain of the
+  alternating pattern, so a smooth pattern moves 26 times slower than the
+  alternating one, and the shift cannot go below 0. The sign-mode step does
+  not have this limit because its cap does not act below 2^QINIT.
+* Noise over 0.15 to 0.35 at two lanes (1.76 dB in sign mode): B is frozen
+  in every block with B_SENS_SHIFT at 4, where the first revision froze 68 of
+  79 blocks and ended 1.51 dB above the optimum.
 
 10. Known limitations
 =====================
 
-The limitations below were found by the gate and by review. The first six
-concern the revised B estimate and step rule of sections 5.3 and 6.2.
+The limitations below were found by the gate (``make gate``, and ``make
+gate GATE_OPTIONS=--magnitude`` for magnitude mode, section 9.2) and by
+review. Each miss is given with its best figure on the forms of sections 5
+and 6.
 
 * At the least-squares 3-tap bank the lanes' own correlations at lags 2 and
   3 are not equal on wideband inputs with bandwidth mismatch, while those at
@@ -1094,69 +1187,83 @@ concern the revised B estimate and step rule of sections 5.3 and 6.2.
   to 0.373 at eight lanes, 1.8e-4 and 3.2e-4 with bandwidth mismatch alone
   over 0 to 0.28, and 6.9e-5 and 4.1e-4 at two lanes over 0 to 0.45,
   against 4e-6 or less at lags 0 and 1 and 1e-6 on noise over 0.02 to
-  0.08. The B gradient drives the far errors to zero and so holds B away
-  from its least-squares value: on noise over 0 to 0.373 at eight lanes B
-  ends 1035 LSB from it after 2^21 words and 1754 LSB after 2^23 words, and
-  the spur 3.1 and 5.0 dB above the optimum. The statistics of section 4
-  therefore cannot meet the 1.5 dB figure on these inputs with this error.
+  0.08. The errors of section 5.5 are zero away from the least-squares bank
+  there, so B ends 700 to 1000 LSB rms from its least-squares value at
+  eight lanes and G and S follow it. The statistics of section 4 cannot meet
+  the 1.5 dB figure on these inputs with these errors.
+* Eight lanes, wideband noise: noise over 0 to 0.373 ends 3.49 dB above the
+  optimum in sign mode (3.65 dB in magnitude mode), over 0.15 to 0.35 2.12
+  dB (magnitude, 3.55 dB in sign mode), white noise 5.79 dB above in its
+  interleaving error (sign, 9.05 dB in magnitude mode), bandwidth mismatch
+  alone over 0 to 0.28 and 0 to 0.45 2.01 and 2.42 dB (magnitude, 3.19 and
+  4.78 dB in sign mode), and the tone followed by noise 2.91 dB in sign mode
+  (met in magnitude mode). The reason is the one above.
+* Noise over 0.15 to 0.35 without bandwidth mismatch: B ends 446 LSB rms
+  from its least-squares value at eight lanes in sign mode and 96 LSB in
+  magnitude mode, against 64 LSB, and the spur 2.49 and 0.46 dB above the
+  optimum. B is frozen in the 39 lag-2 blocks and moves in the 40 lag-3
+  blocks, where the far sums observe it through the front end's tilt alone.
+  At sixteen lanes B ends 996 LSB from it (magnitude, 1198 in sign mode)
+  against 256, and the spur 4.90 dB above the optimum.
 * With one lane's B started 512 LSB from the others on a converter without
-  mismatch (noise over 0 to 0.28 of the full rate, ``make gate`` cases
-  plan-c-wideband), the lane ends 209 LSB above the others from +512 and
-  553 LSB below them from -512 after 2^21 words, and the spur 4.1 and 4.6
-  dB above the optimum. The B errors of that lane point toward the others
-  in no more blocks than chance would give, so the far errors are too noisy
-  there to pull a lone lane back within the run. On noise over 0 to 0.08
-  (plan-c-lowband) B is frozen in every block, as section 5.3.3 intends.
-* In sign mode at eight lanes the wideband cases miss 1.5 dB (section 9.2):
-  noise over 0 to 0.373 (+3.14 dB), 0.15 to 0.35 (+4.86 dB), white noise
-  (interleaving error +5.81 dB), bandwidth mismatch alone over 0 to 0.28
-  (+3.21 dB) and 0 to 0.45 (+4.57 dB), the tone followed by noise (+3.09 dB)
-  and the high tone (+6.33 dB, S 26 LSB from its optimum). On the bands that
-  hold multiples of fs/8 K ends 270 to 450 LSB from its optimum as well,
-  because each lane's block mean carries the input there. At two lanes
-  bandwidth mismatch alone over 0 to 0.45 ends 15.1 dB above the optimum
-  with B 4111 LSB from its least-squares value.
-* At sixteen lanes (b16w14c20) every case of the main list misses, by 2.7
-  to 13.7 dB on noise and by 32.4 and 54.8 dB on the low and high tones,
-  with S 2200 to 9700 LSB rms from its optimum on noise and 478 and 4812 LSB
-  on the tones. The sign-mode step cap of S follows e_s, which sees the
-  smooth skew patterns with a weight of 0.15 against 4 for the alternating
-  one, so those patterns move a few percent of their error per block
-  (section 9.2). The former design ended 10.87 dB above the optimum on noise
-  over 0.02 to 0.08 and 15.64 dB above on the low tone there.
-* Magnitude mode at eight lanes meets the tone, noise over 0 to 0.05 and
-  0.40 to 0.48, and misses the other cases by 2.1 to 8.2 dB. The reset
-  shift bounds (G, S and B from 0 in acquisition, 8, 7 and 8 in tracking)
-  were set from the loop-gain bound of section 9.1 and have not been tuned
-  on the gate.
-* The guard metric now holds e_b, which is larger than the former B error.
-  With the reset GOOD_BOUND (LANES << (C - 1), 1.05M at eight lanes) most
-  blocks on wideband noise are not good: the median metric at eight lanes
-  is 0.9M to 4.0M in acquisition and 0.6M to 2.6M in tracking there, so the
-  last-good bank is seldom written and the revert seldom armed. The guard
-  bounds were not changed.
-* The builds b2w8c14, b16w8c14 and b4w14c20, the input level sweep, the
-  long runs and the RTL figures of section 9.3 were not run again on the
-  revised forms. The limitations found there on the former design follow.
-* On the tone at -10 dBFS the spur falls 27 dB below the optimum and keeps
-  falling, so on the RTL it comes within 1 dB of its own steady state only
-  after 2.25M samples per lane (``make targets``, case f), past 2^21.
-* At -30 dBFS rms the default build freezes every block as coherent with the
+  mismatch (noise over 0 to 0.28, cases plan-c-wideband), the lane's B
+  errors point toward the others in no more blocks than chance would give
+  (z of 1.2 at best against 3), and the spur ends 3.70 and 3.90 dB above the
+  optimum in sign mode and 2.36 and 2.46 dB in magnitude mode. The far
+  errors are too noisy there to pull a lone lane back within the run.
+* Two lanes: noise over 0.15 to 0.35 ends 1.76 dB above the optimum (sign,
+  2.41 dB in magnitude mode), because B_SENS_SHIFT at 4 freezes B in every
+  block there. White noise ends 4.43 dB above in its interleaving error,
+  bandwidth mismatch alone over 0 to 0.28 and 0 to 0.45 4.87 and 11.17 dB
+  (magnitude, 15.02 dB in sign mode), and the tone followed by noise 6.00 dB
+  (sign), for the reason of the first item. In magnitude mode noise over 0
+  to 0.373 ends 4.99 dB above the optimum and does not settle (met in sign
+  mode).
+* Sixteen lanes (b16w14c20): every noise case misses in both modes, the
+  figures being 2.04 to 12.90 dB in sign mode and 0.91 to 11.39 dB in
+  magnitude mode (noise over 0.40 to 0.48 met in magnitude mode), with S
+  2900 to 8200 LSB rms from its optimum. e_s sees a smooth skew pattern with
+  0.15 of the weight of the alternating one, the tracking gear has about 16
+  blocks within 2^21 words, and the block means carry the input near
+  multiples of fs/16 into K. The tones meet the targets in sign mode (9.35
+  and 5.32 dB below the optimum) and miss by 32.61 and 44.99 dB in
+  magnitude mode, where the proportional step moves a smooth pattern 26
+  times slower than the alternating one and the shift cannot go below 0.
+* Input level: at -30 dBFS rms every block is frozen as coherent with the
   reset MEAN_SHIFT of 2, because the converter's own offsets spread the raw
-  lane means (section 9.2 of the former design, ``make gate`` level-30: spur
-  31.3 dB above the optimum). With MEAN_SHIFT at 0 it adapts there, but the
-  rounded output is then a staircase in K and G, and a run of 2^23 words
-  ended 2.1 dB above the optimum.
-* The long ``r2_gain`` run (seed elder2, -1% on one lane) failed on the
-  former design: B of one lane drifted by 0.087% along the direction that
-  the low-band input hardly observes, and its G sat 0.17% from the other
-  lanes against the 0.1% check.
-* On the 8-bit builds the spur on noise over 0.02 to 0.08 fell by 2.4 to
-  5.4 dB only, against the 20 dB goal, because the 8-bit quantization noise
-  in the image bands sets the optimum at -30.5 to -31.5 dBc.
-* The top-level ``outlier`` tests broke the rule that the other lanes' mean
-  moves by at most delta/LANES + 1 LSB at every block on four builds and
-  modes with the former step rule. The step caps of section 6.2 address the
-  sign-mode passes (the K step that doubled during a long run and the S of
-  two lanes that passed each other), and the tests have not been run on the
-  revised model.
+  lane means (31.3 dB above the optimum on noise, 36.8 dB on the tone). On
+  noise over 0.02 to 0.08 with the block power's leading-one factor c at
+  1.55 to 1.95 the spur ends 1.83 to 2.18 dB above the optimum in sign mode
+  and 1.11 to 2.02 dB in magnitude mode, where c at 1.30 ends 1.77 dB above,
+  and the run of 2^23 words at -12.2 dBFS ends 2.81 dB above the optimum in
+  magnitude mode without settling (0.88 dB in sign mode). The optimum falls
+  as the level rises while G and S end 230 to 340 and 420 to 820 LSB rms
+  from it, as at -16 dBFS.
+* The 8-bit builds reduce the spur on noise over 0.02 to 0.08 by 10.2 and
+  2.8 dB on b2w8c14 (sign and magnitude mode) and 2.9 and 3.0 dB on
+  b16w8c14 against the 20 dB goal,
+  because the 8-bit quantization noise in the image bands sets the optimum.
+  On the low tone of b16w8c14 the spur of each block's bank swings between
+  -60.2 and -51.5 dBc over the last eight blocks against an optimum of -57.0
+  dBc, so the tone never settles by the measure of section 9.2, although
+  the final output is 2.5 dB below the optimum.
+* Magnitude mode tracks G and S with shifts of 3 and 0, whose misadjustment
+  is -65.2 dBc measured on noise over 0.02 to 0.08 (``make misadjust``),
+  about 0.6 dB at the output in a long run, and the run of 2^23 words there
+  ends 1.30 dB above the optimum and settles only after 5.78M words.
+* The guard metric holds e_b and the revised e_s, which are larger than the
+  former errors, and the reset GOOD_BOUND (LANES << (C - 1)) was set for the
+  former ones, so on wideband noise the last-good bank is seldom written.
+  The guard bounds were not changed and not measured again.
+* The pass-1 schedule of section 5.3.5 issues s_row in the cycle that waits
+  for the sums of the freeze test, and pass 2 takes seven multiplies per
+  lane with one more in the depth of e_s. Neither has been built in RTL.
+* The RTL has not been measured on these forms (``make targets``, section
+  9.3). The measure test of the top-level testbench runs sign mode only, so
+  the magnitude-mode cases m to p count as not measured until it takes
+  ``+magnitude=1`` and reports the mode.
+* The long ``r2_gain`` run (seed elder2) and the top-level ``outlier`` tests
+  failed on the former design (B drifting along a direction that the
+  low-band input hardly observes, and the other lanes' mean moving by more
+  than delta/LANES + 1 LSB with the former step rule), and have not been
+  run on the C model of these forms.
