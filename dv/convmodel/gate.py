@@ -45,6 +45,10 @@ TAIL_WORDS = 1 << 16
 # spur figure of an output without spur bins
 NO_SPUR_DB = -2000.0
 CONVERGE_WORDS = 1 << 21
+SETTLE_DB = 1.0
+# B of the cases without bandwidth mismatch, rms LSB from its least-squares
+# value at C = 18, scaled with 2^(C - 18)
+B_FIT_LSB = 64
 
 # ============================================================================
 # Gears
@@ -58,27 +62,34 @@ PROPOSED = {
             "steps": [(2, 12, 8), (6, 11, 8), (6, 11, 7), (2, 11, 7)], "good": 1, "revert": 8},
     "trk": {"block_log2": 16, "up_run": 3, "leak": 0,
             "steps": [(0, 2, 2), (2, 6, 6), (3, 6, 6), (0, 3, 3)], "good": 1, "revert": 8},
-    "acq_updates": 64, "revert_count": 4, "freeze": (10, 10, 10, 10),
-    "low_power": 4, "degen_shift": 6, "coh_shift": 4, "mean_shift": 2,
+    "acq_updates": 64, "revert_count": 4, "freeze": (10, 4, 10),
+    "low_power": 4, "degen_shift": 6, "coh_shift": 4, "mean_shift": 6,
 }
 
 
-def gear_writes(gears, lanes, coef_w):
+def gear_writes(gears, lanes, coef_w, width):
     """Register writes of a gear set. Step exponents are given for COEF_W 18
     and eight lanes and move with COEF_W, because the mismatch in field LSB
-    scales with it. The skew floor drops by 2 at 16 lanes."""
+    scales with it. The per-build offsets are those of the reset tables."""
     writes = []
     unit = lanes << (coef_w - 1)
     shift = coef_w - 18
-    drop = 2 if lanes > 8 else 0
-    scale = lambda q: min(max(q + shift, 0), coef_w - 2)
+    wide = lanes > 8
     for base, name in ((GEAR_ACQ, "acq"), (GEAR_TRK, "trk")):
         gear = gears[name]
+        tracking = name == "trk"
         writes.append((base, gear["block_log2"] | (gear["up_run"] << 8) | (gear["leak"] << 16)))
-        for field, (q_min, q_max, q_init) in enumerate(gear["steps"]):
-            floor = q_min - drop if field == 2 else q_min
-            writes.append((base + 4 + 4 * field,
-                           scale(floor) | (scale(q_max) << 8) | (scale(q_init) << 16)))
+        for field, bounds in enumerate(gear["steps"]):
+            offset = [shift, shift, shift]
+            if field == 0 and wide:
+                offset = [o + k for o, k in zip(offset, (4, 3, 3) if tracking else (3, 0, 0))]
+            if field == 2 and wide:
+                offset[0] -= 2
+            if field in (1, 2) and tracking and width >= 14 and lanes <= 4:
+                offset[0] -= 2
+            q_min, q_max, q_init = (min(max(q + o, 0), coef_w - 2)
+                                    for q, o in zip(bounds, offset))
+            writes.append((base + 4 + 4 * field, q_min | (q_max << 8) | (q_init << 16)))
         writes.append((base + 0x14, int(gear["good"] * unit) & 0xFFFFFFFF))
         writes.append((base + 0x18, int(gear["revert"] * unit) & 0xFFFFFFFF))
     writes.append((GUARD, gears["revert_count"] | (gears["acq_updates"] << 16)))
@@ -125,6 +136,13 @@ def gate_cases():
             cases.append(dict(spec, name=f"{tag}-{lanes}", build=build, expect="target"))
     cases.append({"name": "low14-2", "build": "b2w14c20", "signal": "noise:0:0.03@-16",
                   "expect": "target"})
+
+    # B on a band centred on fs/4 without bandwidth mismatch, where the front
+    # end's tilt alone makes B visible outside the pair sums
+    for build in ("default", "b16w14c20"):
+        lanes = BUILDS[build][0]
+        cases.append({"name": f"midfit-{lanes}", "build": build, "signal": "noise:0.15:0.35@-16",
+                      "mismatch_off": "bandwidth", "expect": "target", "b_fit": True})
 
     # other builds
     for build in ("b2w8c14", "b16w8c14", "b4w14c20"):
@@ -174,6 +192,8 @@ def make_case(spec, words):
         mismatch.gain[:] = 0.0
         mismatch.offset[:] = 0.0
         mismatch.skew[:] = 0.0
+    if spec.get("mismatch_off") == "bandwidth":
+        mismatch.bandwidth[:] = 0.0
     return cm.Case(build, mismatch, cm.Signal.parse(spec["signal"]), words,
                    spec.get("signal_seed", "heron"))
 
@@ -277,7 +297,7 @@ def run_case(spec, args, driver, gears):
     samples, overrange, equations = prepare(case, spec, lane_file)
 
     # engine
-    writes = gear_writes(gears, lanes, coef_w) if gears else []
+    writes = gear_writes(gears, lanes, coef_w, width) if gears else []
     if "preset_b" in spec:
         lane, value = spec["preset_b"]
         writes.append((BANK_SHADOW + 0x10 * lane + 12, value & 0xFFFFFFFF))
@@ -365,6 +385,30 @@ def run_case(spec, args, driver, gears):
     outside = np.nonzero(track[:, 1] > steady + 1.0)[0]
     converge = int(track[outside[-1] + 1, 0]) if len(outside) and outside[-1] + 1 < len(track) \
         else (int(track[0, 0]) if not len(outside) else None)
+    # A tone's quantization error is periodic and correlated with its image,
+    # so the bank partly cancels it and the computed curve, which adds the
+    # two as powers, sits above the output. Tones are therefore measured on
+    # the input corrected over 2^16 words with the bank active in each
+    # block. A tone's spur keeps falling below the optimum, so it has settled
+    # once every later block stays within SETTLE_DB of the higher of the
+    # optimum and its own steady level.
+    measured = None
+    if case.signal.is_tone():
+        measured = []
+        for row in blocks:
+            start = row["clock"] - 7
+            out, _ = cm.correct_fixed(window_of(start - 1, TAIL_WORDS + 2), bank_of(row, "A"),
+                                      case.build)
+            measured.append(measure(out[1:-1])["spur_db"])
+        measured = np.array(measured)
+        level = max(spur_out["optimum"]["spur_db"], float(np.median(measured[-quarter:])))
+        above = np.nonzero(measured > level + SETTLE_DB)[0]
+        if not len(above):
+            converge = int(track[0, 0])
+        elif above[-1] + 1 < len(track):
+            converge = int(track[above[-1] + 1, 0])
+        else:
+            converge = None
     outside_coef = np.nonzero(track[:, 2] > steady_coef + 1.0)[0]
     converge_coef = int(track[outside_coef[-1] + 1, 0]) \
         if len(outside_coef) and outside_coef[-1] + 1 < len(track) \
@@ -412,6 +456,8 @@ def run_case(spec, args, driver, gears):
         "coef_spur": coef, "out_spur": {k: v["spur_db"] for k, v in spur_out.items()},
         "out_floor": spur_out["optimum"]["floor_db"],
         "steady": float(steady), "steady_coef": float(steady_coef),
+        "measured_track": None if measured is None else [round(float(v), 2) for v in measured],
+        "b_fit": spec.get("b_fit", False), "coef_w": coef_w,
         "converge": converge, "converge_coef": converge_coef,
         "seconds": round(time.time() - started, 1), "exact_words": exact, "metrics": metrics,
         "b_rule": (rule_checked, rule_broken),
@@ -476,7 +522,12 @@ def verdicts(result):
         failed.append("spur %.1f dB above the optimum" % (out["after"] - out["optimum"]))
     if expect == "target" and (result["converge"] is None
                                or result["converge"] > CONVERGE_WORDS):
-        failed.append("not within 1 dB of its steady state in %d words" % CONVERGE_WORDS)
+        failed.append("not settled in %d words" % CONVERGE_WORDS)
+    if result["b_fit"]:
+        bound = B_FIT_LSB << (result["coef_w"] - 18)
+        if result["error"]["B"] > bound:
+            failed.append("B %.0f LSB rms from its least-squares value, bound %d"
+                          % (result["error"]["B"], bound))
     if "0.02:0.08" in result["signal"] and out["before"] - out["after"] < 20.0:
         failed.append("spur reduction %.1f dB" % (out["before"] - out["after"]))
     return failed
