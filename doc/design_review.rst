@@ -18,7 +18,8 @@ the magnitude-mode shift and the common-mode hold (S5, S6 and the A rows) and
 the far statistic with its second bandwidth estimate (B1 to B6 found while it
 was designed, B7 to B9 by its review). The review of the revised bandwidth
 estimate, which drives every field by the gradient of the lane-to-lane error,
-found G1 to G7. Every finding, its fix and the test or
+found G1 to G7, and the review of the forms that took it found H1 to H7,
+each worked on the C model and the gate. Every finding, its fix and the test or
 run that covers it are listed below. The severity is high where the fault
 corrupts data or stops calibration, and medium where it degrades a figure or
 needs an unusual sequence.
@@ -377,3 +378,78 @@ needs an unusual sequence.
      - Per-field thresholds set from the model, starting near 2^-10 of
        P^2, and a 14-bit low-band gate case.
      - ``make gate``, 14-bit low-band case.
+   * - H1
+     - The sign-mode step cap of S is sized for the alternating skew
+       pattern, so a smooth pattern is capped far below its correction (2 to
+       4% of its offset per block for the smoothest pattern at sixteen
+       lanes, 8 to 14% at eight). The low and high tones at sixteen lanes
+       ended 32.4 and 54.8 dB above the optimum, the high tone at eight lanes
+       6.3 dB.
+     - high
+     - The cap of S never goes below the gear's Q_INIT of S, so only steps
+       above the initial step are capped. The two-lane case of G2 still
+       cannot pass.
+     - ``make gate`` cases tone-16, tonehigh-16 and tonehigh-8 in sign mode
+       (now 9.4, 5.3 and 13.0 dB below the optimum). ``outlier`` on
+       b2w14c20 (top level).
+   * - H2
+     - On noise 0.15 to 0.35 fs the converter front end tilts the band
+       (R(1) = 0.0315 R(0)), so the B sensitivity test at 2^-10 of P^2 never
+       fires and B random-walks. With gain, offset and skew mismatch only, B
+       ended 648 LSB rms from its least-squares value (within 5 LSB of
+       zero).
+     - high
+     - B_SENS_SHIFT resets to 4, which freezes B in the lag-2 blocks of that
+       band. B still moves in the lag-3 blocks, where the far sums see it
+       through the tilt alone, and ends 446 LSB rms (sign) and 96 LSB
+       (magnitude) from its least-squares value at eight lanes. Listed in
+       the design specification, section 10.
+     - ``make gate`` cases midfit-8 and midfit-16, B within 64 and 256 LSB
+       rms of its least-squares value (both fail, listed).
+   * - H3
+     - Cases of the gate list missed 1.5 dB with the first revised forms:
+       noise 0.15 to 0.35 fs (+4.86 dB at eight lanes, +9.83 dB at sixteen),
+       0 to 0.373 fs (+3.14 dB), bandwidth mismatch alone (+3.21 dB), the
+       high tone (+6.33 dB) and both tones at sixteen lanes.
+     - high
+     - H1, H2 and H4 were fixed and the list was run again in both modes.
+       The tones now meet the targets. The wideband and sixteen-lane noise
+       misses remain, because the statistics' zero point is not the
+       least-squares bank on wideband inputs. Listed in the design
+       specification, section 10.
+     - ``make gate`` and ``make gate GATE_OPTIONS=--magnitude``, full list.
+   * - H4
+     - e_s was not the S gradient. It left out the far term and picked up
+       (R0 (R0 + R2) - 2 R1^2)(B[m+1] - B[m-1]), and on noise 0.15 to 0.35 fs
+       at lag 3 an S and B pattern with a period of eight lanes grew by
+       1 + 0.0118 x 2^-q' every block at any step.
+     - medium
+     - e_s adds the far term weighted by Rn - Rw to the former error
+       weighted by R0 - R2, and r_S comes from the row sum of those weights,
+       so the loop gain of every S pattern with the other fields held is at
+       most 2^-q'.
+     - ``chg_error_tb`` (unit, e_s and r_S against the model). ``make gate``
+       cases mid-8 and mid-16 in magnitude mode.
+   * - H5
+     - The lag-2 branch of the alternating B hold never acted at reset,
+       because its test implied the B freeze.
+     - low
+     - The branch and ALT_SHIFT are removed. The alternating hold acts in
+       every lag-3 block with power.
+     - ``chg_error_tb`` (b_alt_hold set in lag-3 blocks and clear in lag-2
+       blocks, against the model).
+   * - H6
+     - The specification did not say that a block in which a clamp limited
+       B also skips the alternating correction and keeps alt_carry, which
+       the C model does.
+     - low
+     - Stated in the design specification, section 6.5.
+     - ``chg_adapt_tb`` (unit, random clamps in blocks with the alternating
+       hold, against the model's hold).
+   * - H7
+     - The design specification still described the former B rule and its
+       figures in sections 9 and 10.
+     - medium
+     - Sections 9 and 10 were rewritten with the figures of the revised
+       forms.
+     - ``make gate``, ``make targets``.
