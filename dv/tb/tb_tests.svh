@@ -468,7 +468,11 @@
       apb_run(txn);
       compare(CHECK_SPEC, "pslverr of clearing ENABLE with a swap pending", 64'(0),
               64'(txn.slverr));
-      if (txn.act_edge() >= landing - 12) begin
+
+      // The clear must act before the next block start samples ENABLE. At
+      // sixteen lanes the swap is pending for little more than a dozen edges
+      // before that start.
+      if (txn.act_edge() >= landing - 4) begin
         expect_write(ADDR_CTRL, CTRL_ENABLE, 1'b0);
         continue;
       end
