@@ -1610,6 +1610,7 @@
     int        limit;
     int        clipped_blocks;
     bit        have_plan;
+    int        planned_index;
     bit [31:0] verdict;
     bit [31:0] value;
     bit [31:0] counter_before;
@@ -1630,6 +1631,7 @@
         planned_limit = limits[$urandom_range(limits.size() - 1)];
         planned_kind  = (round < 5) ? round : $urandom_range(CLIP_OUTSIDE);
         planned_count = plan_clip_block(planned_kind, blk_next, blk_n, planned_limit);
+        planned_index = blk_index + 1;
       end
 
       block_verdict(verdict);
@@ -1648,7 +1650,9 @@
         compare(CHECK_SPEC, "CLIP_COUNT of a block without overrange", 64'(0), 64'(value));
       end
 
-      // the new limit acts after this block's sequence and before the next
+      // The new limit acts after this block's sequence and before the next
+      // one. The reads and the write can pass the next block start, because
+      // at sixteen lanes the sequence ends a dozen edges before it.
       if (round < rounds) begin
         if (planned_limit != limit) expect_write(ADDR_CLIP_LIMIT, 32'(planned_limit), 1'b0);
         limit = planned_limit;
@@ -1656,7 +1660,7 @@
         count = planned_count;
       end
       have_plan = round < rounds;
-      if (round < rounds) wait_block_start();
+      if (round < rounds) wait_block_index(planned_index);
     end
 
     read_value(ADDR_COUNTERS + 12'(4 * COUNT_FRZ_CLIPPING), value);
