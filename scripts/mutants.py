@@ -11,7 +11,8 @@ error (a check, an assertion or the testbench's cycle watchdog); a build error
 or a wall-clock time-out is not a kill.
 
 draw: picks lines with shuf, half in control logic, and one operator from the
-fixed list for each, and appends rows to the table. Rows are never rewritten.
+fixed list for each, and appends rows to the table. Rows are never rewritten,
+and a row leaves only when it does not build or its line is gone.
 run: applies each enabled row to a copy and runs its test.
 """
 
@@ -51,9 +52,12 @@ FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test"
 
 
 def unit_of(path):
+    # the error former's and the engine's own parts belong to their unit
     name = os.path.basename(path)[len("chg_"):-len(".sv")]
-    return {"lane_fir": "correct", "regs_events": "regs", "error_norm": "error", "error_mult": "error",
-            "error_front": "error", "error_qual": "error"}.get(name, name)
+    for unit in ("error", "adapt"):
+        if name.startswith(unit + "_"):
+            return unit
+    return {"lane_fir": "correct", "regs_events": "regs"}.get(name, name)
 
 
 def first_match(pattern, code):
@@ -146,7 +150,8 @@ def read_table(path):
 
 HEADER = ("# Deliberate test bugs: one-line RTL faults, each applied to a copy of the RTL\n"
           "# in the build folder and run against its test, which must fail. Drawn by\n"
-          "# scripts/mutants.py draw; rows are only added.\n")
+          "# scripts/mutants.py draw. Later draws only add rows, and a row leaves only\n"
+          "# when it does not build or its line is gone.\n")
 
 
 def write_table(path, rows):
