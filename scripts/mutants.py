@@ -50,6 +50,9 @@ SKIP = re.compile(r"^\s*(//|`|for \(|assert|assume|cover|a_\w+\s*:|else \$error|
 
 FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test", "waiver"]
 
+# at most two rows of the table may be waived
+MAX_WAIVERS = 2
+
 
 def unit_of(path):
     # the error former's and the engine's own parts belong to their unit
@@ -259,7 +262,9 @@ def run(args):
         else:
             failed.append(row["id"])
     print(f"mutants: {killed} of {len(results)} killed, {len(failed)} not killed and not waived")
-    sys.exit(1 if failed or not results else 0)
+    if len(waived) > MAX_WAIVERS:
+        print(f"mutants: {len(waived)} rows waived, more than the limit of {MAX_WAIVERS}")
+    sys.exit(1 if failed or not results or len(waived) > MAX_WAIVERS else 0)
 
 
 def main():
