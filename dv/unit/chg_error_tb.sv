@@ -24,7 +24,7 @@ module chg_error_tb #(
     input  longint pair[16],
     input  longint lag[16],
     input  longint alt[16],
-    input  longint far[16],
+    input  longint far_sums[16],
     input  longint near_sum,
     input  longint wide_sum,
     input  int     k_active[16],
