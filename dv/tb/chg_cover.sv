@@ -155,7 +155,8 @@ endmodule
 module chg_error_cover #(
     parameter int LANES = 2,
     parameter int W = 8,
-    parameter int EW = 21
+    parameter int EW = 21,
+    parameter int GW = 25
 ) (
     input logic                               clk,
     input logic                               rst_n,
@@ -163,21 +164,25 @@ module chg_error_cover #(
     input logic                               qualified,
     input logic [chg_pkg::NUM_REASONS-1:0]    reasons,
     input logic                               b_freeze,
-    input logic                               d_negative,
+    input logic                               s_freeze,
+    input logic                               b_alt_hold,
     input logic                               snap_valid,
+    input logic [chg_pkg::FAR_LAG_W-1:0]      far_lag,
     input logic [chg_pkg::COUNT_W-1:0]        clip_count,
     input logic [chg_pkg::COUNT_W-1:0]        clip_limit,
     input logic [chg_pkg::SHIFT_W-1:0]        block_log2,
     input logic [LANES-1:0][W+24:0]           mean,
     input logic [LANES-1:0][W+24:0]           alt,
     input logic                               err_valid,
-    input logic [3:0][EW-1:0]                 errors
+    input logic [2:0][EW-1:0]                 errors,
+    input logic [GW-1:0]                      e_b
 );
 
   import chg_pkg::*;
 
   localparam int MEAN_W = W + 25;
   localparam logic signed [EW-1:0] E_LIMIT = EW'((64'sd1 <<< (EW - 1)) - 1);
+  localparam logic signed [GW-1:0] B_LIMIT = GW'((64'sd1 <<< (GW - 1)) - 1);
 
   // ==========================================================================
   // Tones at k fs / (2 LANES)
@@ -223,10 +228,15 @@ module chg_error_cover #(
 
   always_comb begin
     saturated = 1'b0;
-    for (int index = 0; index < 4; index++) begin
+    for (int index = 0; index < 3; index++) begin
       saturated |= signed'(errors[index]) == E_LIMIT || signed'(errors[index]) == -E_LIMIT;
     end
+    saturated |= signed'(e_b) == B_LIMIT || signed'(e_b) == -B_LIMIT;
   end
+
+  logic verdict_live;
+
+  assign verdict_live = verdict_valid && qualified;
 
   cp_freeze_disabled : cover property (@(posedge clk) rst_n && frozen && reasons[REASON_DISABLED]);
   cp_freeze_aborted : cover property (@(posedge clk) rst_n && frozen && reasons[REASON_ABORTED]);
@@ -240,11 +250,12 @@ module chg_error_cover #(
   cp_clip_above_limit :
   cover property (@(posedge clk) rst_n && snap_valid && clip_count == clip_limit + 1'b1);
 
-  cp_b_frozen : cover property (@(posedge clk) rst_n && verdict_valid && qualified && b_freeze);
+  cp_b_frozen : cover property (@(posedge clk) rst_n && verdict_live && b_freeze);
+  cp_s_frozen : cover property (@(posedge clk) rst_n && verdict_live && s_freeze);
+  cp_b_alt_hold : cover property (@(posedge clk) rst_n && verdict_live && b_alt_hold);
 
-  cp_d_negative : cover property (@(posedge clk) rst_n && verdict_valid && qualified && d_negative);
-
-  cp_d_positive : cover property (@(posedge clk) rst_n && verdict_valid && qualified && !d_negative);
+  cp_far_lag_2 : cover property (@(posedge clk) rst_n && snap_valid && far_lag == 2'd2);
+  cp_far_lag_3 : cover property (@(posedge clk) rst_n && snap_valid && far_lag == 2'd3);
 
   cp_error_saturation : cover property (@(posedge clk) rst_n && err_valid && saturated);
 
@@ -266,7 +277,11 @@ module chg_adapt_cover (
     input logic revert,
     input logic update,
     input logic magnitude,
-    input logic leaking
+    input logic leaking,
+    input logic cap_binding,
+    input logic shift_negative,
+    input logic shift_positive,
+    input logic alt_correction
 );
 
   logic gear_past;
@@ -284,6 +299,13 @@ module chg_adapt_cover (
   cp_leakage_update : cover property (@(posedge clk) rst_n && update && leaking);
 
   cp_magnitude_update : cover property (@(posedge clk) rst_n && update && magnitude);
+
+  cp_step_cap_binding : cover property (@(posedge clk) rst_n && cap_binding);
+
+  cp_shift_negative_update : cover property (@(posedge clk) rst_n && shift_negative);
+  cp_shift_positive_update : cover property (@(posedge clk) rst_n && shift_positive);
+
+  cp_alt_hold_correction : cover property (@(posedge clk) rst_n && alt_correction);
 
 endmodule
 
@@ -325,7 +347,8 @@ bind chg_tiadc chg_tiadc_cover #(
 bind chg_error chg_error_cover #(
     .LANES(CFG.lanes),
     .W    (CFG.width),
-    .EW   (chg_pkg::err_w(CFG))
+    .EW   (chg_pkg::err_w(CFG)),
+    .GW   (chg_pkg::grad_w(CFG))
 ) u_cover (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -333,23 +356,41 @@ bind chg_error chg_error_cover #(
     .qualified    (verdict.qualified),
     .reasons      (verdict.reasons),
     .b_freeze     (verdict.b_freeze),
-    .d_negative   (verdict.d_negative),
+    .s_freeze     (verdict.s_freeze),
+    .b_alt_hold   (verdict.b_alt_hold),
     .snap_valid   (snap_valid),
+    .far_lag      (snap.far_lag),
     .clip_count   (snap.clip_count),
     .clip_limit   (qual.clip_limit),
     .block_log2   (snap.info.block_log2),
     .mean         (snap.mean),
     .alt          (snap.alt),
     .err_valid    (err.valid),
-    .errors       ({err.e_k, err.e_g, err.e_s, err.e_b})
+    .errors       ({err.e_k, err.e_g, err.e_s}),
+    .e_b          (err.e_b)
 );
 
+// The step points look at G, S and B in stage 2 of chg_adapt_step, where the
+// capped exponent and the block's shift are formed.
 bind chg_adapt chg_adapt_cover u_cover (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .gear     (gear),
-    .revert   (decision.valid && decision.revert),
-    .update   (eng_wr.valid),
-    .magnitude(magnitude),
-    .leaking  (gear_cfg[gear].leak_shift != '0)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .gear          (gear),
+    .revert        (decision.valid && decision.revert),
+    .update        (eng_wr.valid),
+    .magnitude     (magnitude),
+    .leaking       (gear_cfg[gear].leak_shift != '0),
+    .cap_binding   (u_step.s1_write && !magnitude && (
+        (!u_step.s1_skip[chg_pkg::FIELD_G] && u_step.cap[chg_pkg::FIELD_G] < u_step.q[chg_pkg::FIELD_G])
+        || (!u_step.s1_skip[chg_pkg::FIELD_S] && u_step.cap[chg_pkg::FIELD_S] < u_step.q[chg_pkg::FIELD_S])
+        || (!u_step.s1_skip[chg_pkg::FIELD_B] && u_step.cap[chg_pkg::FIELD_B] < u_step.q[chg_pkg::FIELD_B]))),
+    .shift_negative(u_step.s1_write && (
+        (!u_step.s1_skip[chg_pkg::FIELD_G] && u_step.cap_shift[chg_pkg::FIELD_G] < 0)
+        || (!u_step.s1_skip[chg_pkg::FIELD_S] && u_step.cap_shift[chg_pkg::FIELD_S] < 0)
+        || (!u_step.s1_skip[chg_pkg::FIELD_B] && u_step.cap_shift[chg_pkg::FIELD_B] < 0))),
+    .shift_positive(u_step.s1_write && (
+        (!u_step.s1_skip[chg_pkg::FIELD_G] && u_step.cap_shift[chg_pkg::FIELD_G] > 0)
+        || (!u_step.s1_skip[chg_pkg::FIELD_S] && u_step.cap_shift[chg_pkg::FIELD_S] > 0)
+        || (!u_step.s1_skip[chg_pkg::FIELD_B] && u_step.cap_shift[chg_pkg::FIELD_B] > 0))),
+    .alt_correction(u_hold.held_valid && u_hold.held_write && u_hold.alt_corr != '0)
 );
