@@ -43,7 +43,9 @@ The bank swap and the clamps, one bank image per word and the widths of the
 statistics accumulators are proved with SymbiYosys (section 5). Mutants are one-line operator faults listed in
 ``dv/mutants/table.csv``. Each is applied to a copy of the RTL and run against
 a named test, and it counts as killed only when the simulator reports an
-error (a check, an assertion or the watchdog). Line and branch coverage of
+error (a check, an assertion or the watchdog). Later draws only add rows, and
+a row leaves the table only when it does not build or its line is gone. At
+most two rows may be waived, each with its reason. Line and branch coverage of
 ``rtl/`` is collected with Verilator over the runs of ``verilator.list``, top
 and unit benches on two builds. The target is 90% line and 90% branch
 coverage and every cover point of section 4 hit. Points inside assertion code
@@ -69,9 +71,10 @@ model self-test  ``make model-test``      yes  ``test_model.c``
 unit tests       ``make unit-test``       yes  ``unit.list``, two benches on three builds
 top tests        ``make top-test``        yes  ``regress.list``, 203 runs on six builds,
                                                179 pass and 24 known failures
-Verilator tests  ``make verilator-test``  yes  ``verilator.list``, 14 top and 4 unit runs
+Verilator tests  ``make verilator-test``  yes  ``verilator.list``, 15 top and 4 unit runs
 elaboration      ``make elab``            yes  synthesis elaboration check, six builds
-mutants          ``make mutants``         yes  32 rows, 31 killed, M10 waived as equivalent
+mutants          ``make mutants``         yes  35 rows, 31 killed, four waived as
+                                               equivalent against a limit of two (fails)
 formal           ``make formal``          yes  three proofs, seven tasks (section 5)
 algorithm gate   ``make gate``            no   results in design specification section 9.2
 misadjustment    ``make misadjust``       no   results in design specification section 9.1
@@ -79,8 +82,8 @@ RTL targets      ``make targets``         no   design specification section 9.3,
                                                bandwidth case below
 long tests       ``make long-test``       no   ``long.list``, 228 top runs
 synthesis        ``make synth``           no   default build and b16w14c20
-coverage         ``make coverage``        yes  99.3% of lines, 98.4% of branches, 44 of 44
-                                               cover points hit (section 4)
+coverage         ``make coverage``        yes  98.1% of lines, 97.1% of branches, 50 of 50
+                                               cover points hit, two runs fail (section 4)
 layout           ``make pnr``             no   b2w8c14 laid out, routed-netlist
                                                equivalence, default build at gate level
 ===============  =======================  ===  ============================================
@@ -95,6 +98,29 @@ and the ``bandwidth``, ``g3_switch`` and ``outlier`` runs are the checks of
 the revised bandwidth estimate. ``known_failures.list`` also names eight
 runs of ``long.list`` of the same tests. The ``tracking_long`` runs pass on every
 build, the two long runs of 2^25 words in tracking included.
+
+The last ``make mutants`` ran the 35 rows of the table, 18 of them in control
+logic, and killed 31. Nine rows left the table because their lines are gone:
+M09, M14, M18, M19, M22 and M32 (the step rule, rewritten in
+``chg_adapt_step.sv`` without D) and M24, M25 and M27 (the pass 1 steps and
+the cross sums that the error former no longer has). Twelve rows were drawn in
+their place, M33 to M40 over the engine and error former files (seed kestrel)
+and two each over ``chg_error_figures.sv`` (seed merlin) and
+``chg_error_pass2.sv`` (seed hobby). The four survivors are equivalent to the
+RTL and are waived, as listed below. That is two more than the rule allows, so
+``make mutants`` fails until the limit is settled.
+
+=====  ===================  =========================================================
+Row    File                 Reason no test can kill it
+=====  ===================  =========================================================
+M10    chg_regs.sv          the clamp window masks the word to 0 to 7, so < 8 and
+                            <= 8 agree on every address
+M37    chg_error.sv         the sum is FRONT_W + LB bits and the cast keeps its bits
+                            from LB up, which both shifts leave in place
+M38    chg_error.sv         as M37, for the power sum
+M43    chg_error_pass2.sv   a floor of exactly E_LIMIT is positive, takes no
+                            round-up and saturates to E_LIMIT in both forms
+=====  ===================  =========================================================
 
 Case k of ``make targets`` has bandwidth mismatch alone, drawn within +-3% of
 the 0.5 fs front-end corner, on noise from 0 to 0.45 of the full rate at
@@ -299,22 +325,34 @@ irq_causes     top    each interrupt cause alone, W1C at the edge that sets the 
 4. Cover points
 ===============
 
-The last ``make coverage`` measured the figures below over the 18 runs of
-``verilator.list``.
+The figures below were measured with ``make coverage`` over the 17 runs of
+``verilator.list`` that ran to the end. The two ``regmap`` runs stop at their
+first check, because the reset values of the gear words differ from those
+the testbench expects, and they leave no coverage data. ``make coverage``
+therefore fails at ``verilator-test``, and its merge and summary steps were
+run by hand on the other runs.
 
 ========  ===  ======  ========  ======  ======
 Measure   Hit  Points  Excluded  Figure  Target
 ========  ===  ======  ========  ======  ======
-lines     408  411     106       99.3%   90%
-branches  303  308     80        98.4%   90%
+lines     469  478     121       98.1%   90%
+branches  398  410     92        97.1%   90%
 ========  ===  ======  ========  ======  ======
 
-The points still missed are a bank field above its clamp maximum at a write or
-commit (``chg_bank``), the two holes of the clamp windows in the address
-decode and the default arms of the two statistics read-back selectors
-(``chg_regs``), and the saturation of the update counter, which takes 65,535
-counted updates (``chg_adapt``). ``make coverage`` writes them to
+The points still missed are listed below. ``make coverage`` writes them to
 ``build/coverage/missed.txt``.
+
+* The saturation of the update counter, which takes 65,535 counted updates
+  (``chg_adapt``).
+* A value above its clamp maximum in the bank and below its clamp minimum in
+  the engine (``chg_bank``, ``chg_adapt``).
+* A weight saturated at its negative limit and the default arm of the
+  product issue (``chg_error_figures``).
+* The four-lane forms of the figures and of the all-lane sums, since no
+  four-lane build is in the list (``chg_error_figures``, ``chg_stats``).
+* The holes of the gear and clamp windows in the address decode, the default
+  arms of the two statistics read-back selectors and the FREEZE write, which
+  only ``regmap`` makes (``chg_regs``).
 
 The cover points are cover properties named ``cp_`` and the point's name in
 ``dv/tb/chg_cover.sv``, bound into ``chg_tiadc``, ``chg_error`` and
@@ -328,62 +366,65 @@ The points are listed below with the runs that reached them in the last
 Cover point             Event                                           Reached by (measured)               Result
 ======================  ==============================================  ==================================  ======
 commit_on_swap_point    commit accepted at the swap-point edge          commit_edges                        hit
-commit_off_swap_point   commit accepted one to three edges after a      random, commit_edges, r5_disable    hit
+commit_off_swap_point   commit accepted one to three edges after a      commit_edges, random                hit
                         swap point
-shadow_refused_owned    shadow write refused in an enabled block        random                              hit
-shadow_refused_pending  shadow write or commit refused, swap pending    random, r5_disable, r5_enable       hit
-clamp_refused_pending   clamp write refused, commit pending             random, r13_clamp                   hit
-commit_refused_clamps   commit refused, a minimum above its maximum     random, r13_clamp                   hit
-log2_at_start_edge      BLOCK_LOG2 written at a block-start edge        random                              hit
-freeze_disabled         frozen block, adaptation disabled               chg_error_tb, random, adapt and 6   hit
-                                                                        more
-freeze_aborted          frozen block, stream gap in the window          chg_error_tb, random, adapt and 6   hit
-                                                                        more
+shadow_refused_owned    shadow write refused in an enabled block        random, block_edges                 hit
+shadow_refused_pending  shadow write or commit refused, swap pending    r5_enable, r5_disable, random and   hit
+                                                                        1 more
+clamp_refused_pending   clamp write refused, commit pending             r13_clamp, random                   hit
+commit_refused_clamps   commit refused, a minimum above its maximum     r13_clamp, random                   hit
+log2_at_start_edge      BLOCK_LOG2 written at a block-start edge        block_edges                         hit
+freeze_disabled         frozen block, adaptation disabled               chg_error_tb, two_lanes, fg_bank    hit
+                                                                        and 7 more
+freeze_aborted          frozen block, stream gap in the window          chg_error_tb, two_lanes, fg_bank    hit
+                                                                        and 7 more
 freeze_low_power        frozen block, power below LOW_POWER             chg_error_tb, random                hit
-freeze_clipping         frozen block, CLIP_COUNT above CLIP_LIMIT       chg_error_tb, random, commit_edges  hit
-                                                                        and 3 more
+freeze_clipping         frozen block, CLIP_COUNT above CLIP_LIMIT       chg_error_tb, two_lanes, fg_bank    hit
+                                                                        and 4 more
 freeze_degenerate       frozen block, degenerate statistics             chg_error_tb, random                hit
 freeze_coherent         frozen block, coherent input                    chg_error_tb, random                hit
-clip_at_limit           CLIP_COUNT equal to CLIP_LIMIT                  chg_error_tb, random, two_lanes     hit
+clip_at_limit           CLIP_COUNT equal to CLIP_LIMIT                  chg_error_tb, two_lanes, random     hit
 clip_above_limit        CLIP_COUNT one above CLIP_LIMIT                 chg_error_tb, random                hit
-b_frozen                qualified block with B frozen                   chg_error_tb, random, adapt         hit
-d_negative              qualified block with D < 0                      chg_error_tb, random, adapt and 2   hit
+b_frozen                qualified block with B frozen                   chg_error_tb, r5_enable, adapt and  hit
+                                                                        1 more
+s_frozen                qualified block with S frozen                   chg_error_tb                        hit
+b_alt_hold              qualified block with the alternating B hold     chg_error_tb, random, adapt         hit
+far_lag_2               snapshot of a window with far lag 2             chg_error_tb, two_lanes, fg_bank    hit
+                                                                        and 7 more
+far_lag_3               snapshot of a window with far lag 3             chg_error_tb, adapt, random         hit
+revert_acquisition      revert in the acquisition gear                  chg_adapt_tb                        hit
+revert_tracking         revert in the tracking gear                     chg_adapt_tb, adapt                 hit
+gear_change             acquisition to tracking                         chg_adapt_tb, adapt, random         hit
+irq_block_done          BLOCK_DONE cause                                two_lanes, fg_bank, commit_edges    hit
+                                                                        and 6 more
+irq_swap                SWAP cause                                      two_lanes, fg_bank, commit_edges    hit
+                                                                        and 6 more
+irq_commit_done         COMMIT_DONE cause                               two_lanes, fg_bank, commit_edges    hit
+                                                                        and 6 more
+irq_gear_change         GEAR_CHANGE cause                               adapt, random                       hit
+irq_freeze              FREEZE cause                                    two_lanes, fg_bank, commit_edges    hit
+                                                                        and 6 more
+irq_revert              REVERT cause                                    adapt                               hit
+irq_overrange           OVERRANGE cause                                 latency, two_lanes, fg_bank and 5   hit
                                                                         more
-d_positive              qualified block with D >= 0                     chg_error_tb, random, adapt and 1   hit
+irq_stream_gap          STREAM_GAP cause                                latency, two_lanes, fg_bank and 8   hit
                                                                         more
-revert_acquisition      revert in the acquisition gear                  chg_adapt_tb, random                hit
-revert_tracking         revert in the tracking gear                     chg_adapt_tb, random, adapt         hit
-gear_change             acquisition to tracking                         chg_adapt_tb, random, adapt         hit
-irq_block_done          BLOCK_DONE cause                                random, adapt, commit_edges and 5   hit
-                                                                        more
-irq_swap                SWAP cause                                      random, adapt, commit_edges and 5   hit
-                                                                        more
-irq_commit_done         COMMIT_DONE cause                               random, adapt, commit_edges and 5   hit
-                                                                        more
-irq_gear_change         GEAR_CHANGE cause                               random, adapt                       hit
-irq_freeze              FREEZE cause                                    random, adapt, commit_edges and 5   hit
-                                                                        more
-irq_revert              REVERT cause                                    random, adapt                       hit
-irq_overrange           OVERRANGE cause                                 random, commit_edges, fg_bank and   hit
-                                                                        5 more
-irq_stream_gap          STREAM_GAP cause                                random, adapt, commit_edges and 8   hit
-                                                                        more
-irq_out_sat             OUT_SAT cause                                   random, adapt, commit_edges and 4   hit
-                                                                        more
+irq_out_sat             OUT_SAT cause                                   two_lanes, fg_bank, commit_edges    hit
+                                                                        and 5 more
 w1c_with_set            W1C clear at the edge that sets its cause       random                              hit
-overrange_every_lane    overrange seen on every lane of the build       random, commit_edges, fg_bank and   hit
-                                                                        5 more
-gap_in_window           invalid word inside a window                    random, adapt, commit_edges and 8   hit
+overrange_every_lane    overrange seen on every lane of the build       latency, two_lanes, fg_bank and 5   hit
                                                                         more
-gap_after_window        invalid word right after a window               random, fg_bank                     hit
-output_saturation       saturated output lane                           random, adapt, commit_edges and 4   hit
+gap_in_window           invalid word inside a window                    latency, two_lanes, fg_bank and 8   hit
                                                                         more
+gap_after_window        invalid word right after a window               fg_bank, random                     hit
+output_saturation       saturated output lane                           two_lanes, fg_bank, commit_edges    hit
+                                                                        and 5 more
 error_saturation        error at the limit of its range                 chg_error_tb                        hit
-reset_mid_block         reset with words in the pipeline                random, commit_edges, r5_enable     hit
+reset_mid_block         reset with words in the pipeline                commit_edges, r5_enable, reset_mid  hit
                                                                         and 1 more
 apb_first_cycle         APB access in the first cycle after reset       reset_mid                           hit
 apb_held_in_reset       transfer set up in reset, served after it       reset_mid                           hit
-two_lane_neighbors      outer taps across words with two lanes          random, adapt, commit_edges and 8   hit
+two_lane_neighbors      outer taps across words with two lanes          latency, two_lanes, fg_bank and 8   hit
                                                                         more
 tone_odd                snapshot with an alternating sum of 1/16 full   chg_error_tb                        hit
                         scale on some lane and small means, as from a
@@ -393,6 +434,13 @@ tone_even               snapshot with lane means of 1/16 full scale of  chg_erro
                         a tone at k*fs/(2*LANES) with k even
 leakage_update          engine update with leakage on                   chg_adapt_tb, random                hit
 magnitude_update        engine update in magnitude mode                 chg_adapt_tb, random                hit
+step_cap_binding        sign-mode update of G, S or B whose step is     chg_adapt_tb, random, adapt         hit
+                        held below 2^q' by the block's own cap
+shift_negative_update   update of G, S or B with a negative step shift  chg_adapt_tb, r5_enable, random     hit
+shift_positive_update   update of G, S or B with a positive step shift  chg_adapt_tb, r5_enable,            hit
+                                                                        r5_disable and 3 more
+alt_hold_correction     hold write with a nonzero alternating B         chg_adapt_tb, adapt                 hit
+                        correction
 ======================  ==============================================  ==================================  ======
 
 5. Formal proofs
