@@ -97,7 +97,8 @@ module chg_error #(
   localparam int F7 = 7;
   localparam int NORM_OUT = 10;
   localparam int MULT_IN = 11;
-  localparam int ERR_STAGE = 16;
+  localparam int PASS2_LATENCY = 9;
+  localparam int ERR_STAGE = MULT_IN + PASS2_LATENCY + 1;
 
   localparam int PASS2_STEP = VERDICT_STEP + 2 - ERR_STAGE;
 
@@ -325,14 +326,16 @@ module chg_error #(
   // 2: A_near, then pr + pr[m-1] - 2*A_pair (u)
   // 3: A_far, then fr + fr[m-d] - 2*A_far (v)
   // 4: A_wide, then mean - A_mean (e_k)
-  // 5: pass 2 only, pw[m+1] - pw[m-1] (h), one step later
-  localparam int NORMS = 6;
+  // 5: pass 2 only, fr - fr[m-d] (f)
+  // 6: pass 2 only, pw[m+1] - pw[m-1] (h), one step later
+  localparam int NORMS = 7;
   localparam int NORM_G = 0;
   localparam int NORM_S = 1;
   localparam int NORM_U = 2;
   localparam int NORM_V = 3;
   localparam int NORM_K = 4;
-  localparam int NORM_H = 5;
+  localparam int NORM_F = 5;
+  localparam int NORM_H = 6;
   localparam int HALF_W = NORM_W / 2;
   localparam int UPPER_W = NORM_W - HALF_W;
 
@@ -357,6 +360,7 @@ module chg_error #(
       norm_in_valid <= '0;
     end else begin
       norm_in_valid         <= {NORMS{at_figures || pass2_f6}};
+      norm_in_valid[NORM_F] <= pass2_f6;
       norm_in_valid[NORM_H] <= pass2_f7;
     end
   end
@@ -378,6 +382,9 @@ module chg_error #(
     norm_first[NORM_K]  = NORM_W'(f5_mean);
     norm_second[NORM_K] = '0;
     norm_less[NORM_K]   = NORM_W'(a_mean);
+    norm_first[NORM_F]  = NORM_W'(f5_fr);
+    norm_second[NORM_F] = '0;
+    norm_less[NORM_F]   = NORM_W'(fr_behind);
     norm_first[NORM_H]  = NORM_W'(pw_ahead);
     norm_second[NORM_H] = '0;
     norm_less[NORM_H]   = NORM_W'(pw_back2);
@@ -422,12 +429,13 @@ module chg_error #(
       k_amount_q         <= AMOUNT_W'(p_top_q);
       k_zero_q           <= !p_positive_q;
     end else begin
-      for (int index = 0; index < NORM_H; index++) begin
+      for (int index = 0; index < NORM_F; index++) begin
         norm_value[index] <= norm_joined[index];
       end
       k_amount_q <= AMOUNT_W'(block_log2) + AMOUNT_W'(WIDTH);
       k_zero_q   <= 1'b0;
     end
+    norm_value[NORM_F] <= norm_joined[NORM_F];
     norm_value[NORM_H] <= norm_joined[NORM_H];
   end
 
@@ -484,6 +492,8 @@ module chg_error #(
   logic signed [chg_pkg::STEP_SHIFT_W-1:0] shift_b;
   logic signed [                   EW-1:0] r0;
   logic signed [                   EW-1:0] r1;
+  logic signed [                   WW-1:0] w_s1;
+  logic signed [                   WW-1:0] w_sd;
   logic signed [                   WW-1:0] w_bp;
   logic signed [                   WW-1:0] w_b1;
   logic signed [                   WW-1:0] w_bd;
@@ -496,7 +506,6 @@ module chg_error #(
     .b_det_shift (qual_q.b_det_shift),
     .b_sens_shift(qual_q.b_sens_shift),
     .s_sens_shift(qual_q.s_sens_shift),
-    .alt_shift   (qual_q.alt_shift),
     .lag_three   (lag_three),
     .p_positive  (p_positive_q),
     .load        (at_normed),
@@ -507,6 +516,8 @@ module chg_error #(
     .rw_in       (norm_result[NORM_K]),
     .r0          (r0),
     .r1          (r1),
+    .w_s1        (w_s1),
+    .w_sd        (w_sd),
     .w_bp        (w_bp),
     .w_b1        (w_b1),
     .w_bd        (w_bd),
@@ -568,15 +579,17 @@ module chg_error #(
 
   logic signed [EW-1:0] e_g_q;
   logic signed [EW-1:0] s_q;
+  logic signed [EW-1:0] f_q;
   logic signed [EW-1:0] u_q;
   logic signed [EW-1:0] v_q;
   logic signed [EW-1:0] e_s_value;
   logic signed [GW-1:0] e_b_value;
 
-  // e_g, s, u and v wait a step for h
+  // e_g, s, f, u and v wait a step for h
   always_ff @(posedge clk) begin
     e_g_q <= norm_result[NORM_G];
     s_q   <= norm_result[NORM_S];
+    f_q   <= norm_result[NORM_F];
     u_q   <= norm_result[NORM_U];
     v_q   <= norm_result[NORM_V];
   end
@@ -588,12 +601,15 @@ module chg_error #(
     .rst_n   (rst_n),
     .r0      (r0),
     .r1      (r1),
+    .w_s1    (w_s1),
+    .w_sd    (w_sd),
     .w_bp    (w_bp),
     .w_b1    (w_b1),
     .w_bd    (w_bd),
     .in_valid(pass2_mult),
     .s       (s_q),
     .h       (norm_result[NORM_H]),
+    .f       (f_q),
     .e_g     (e_g_q),
     .u       (u_q),
     .v       (v_q),
@@ -656,10 +672,7 @@ module chg_error #(
   localparam int LAST_ERROR_STEP = PASS2_STEP + LANES - 1 + ERR_STAGE;
   localparam int HOLD_MARGIN = LANES + 10;
 
-  localparam int PASS2_LATENCY = 4;
-
-  if (PASS2_STEP + F7 <= NORMED_STEP || LAST_ERROR_STEP > LAST_STEP - HOLD_MARGIN
-      || MULT_IN + PASS2_LATENCY != ERR_STAGE - 1)
+  if (PASS2_STEP + F7 <= NORMED_STEP || LAST_ERROR_STEP > LAST_STEP - HOLD_MARGIN)
   begin : g_schedule_check
     $error("chg_error: pass 2 does not fit the sequence");
   end
@@ -777,24 +790,21 @@ module chg_error #(
       sum_qq <= sum_q;
     end
 
-    if (index == NORM_H) begin : g_late
-      a_norm_valid :
-      assert property (@(posedge clk) disable iff (check_off) norm_out_valid[index] == pass2_mult)
-      else $error("chg_error: h normalizer out of step with the schedule");
+    // h is formed a step after the others, and f only in pass 2
+    logic expect_valid;
+    logic input_ready;
 
-      a_norm_input :
-      assert property (@(posedge clk) disable iff (check_off) pass2_f8 |-> norm_value[index] == sum_qq)
-      else $error("chg_error: split sum of the h input is wrong");
-    end else begin : g_early
-      a_norm_valid :
-      assert property (@(posedge clk) disable iff (check_off) norm_out_valid[index]
-          == (at_normed || pass2_norm))
-      else $error("chg_error: normalizer out of step with the schedule");
+    assign expect_valid = (index == NORM_H) ? pass2_mult
+        : (index == NORM_F) ? pass2_norm : at_normed || pass2_norm;
+    assign input_ready = (index == NORM_H) ? pass2_f8 : pass2_f7;
 
-      a_norm_input :
-      assert property (@(posedge clk) disable iff (check_off) pass2_f7 |-> norm_value[index] == sum_qq)
-      else $error("chg_error: split sum of a normalizer input is wrong");
-    end
+    a_norm_valid :
+    assert property (@(posedge clk) disable iff (check_off) norm_out_valid[index] == expect_valid)
+    else $error("chg_error: normalizer %0d out of step with the schedule", index);
+
+    a_norm_input :
+    assert property (@(posedge clk) disable iff (check_off) input_ready |-> norm_value[index] == sum_qq)
+    else $error("chg_error: split sum of normalizer %0d input is wrong", index);
   end
 
   // lanes behind the neighbor values

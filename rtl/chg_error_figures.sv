@@ -11,7 +11,6 @@ module chg_error_figures #(
   input  logic        [           chg_pkg::SHIFT_W-1:0]   b_det_shift,
   input  logic        [           chg_pkg::SHIFT_W-1:0]   b_sens_shift,
   input  logic        [           chg_pkg::SHIFT_W-1:0]   s_sens_shift,
-  input  logic        [           chg_pkg::SHIFT_W-1:0]   alt_shift,
   input  logic                                            lag_three,
   input  logic                                            p_positive,
   // normalized correlations, taken at load
@@ -24,6 +23,8 @@ module chg_error_figures #(
   // pass 2 factors
   output logic signed [        chg_pkg::err_w(CFG)-1:0]   r0,
   output logic signed [        chg_pkg::err_w(CFG)-1:0]   r1,
+  output logic signed [      chg_pkg::err_w(CFG):0]       w_s1,
+  output logic signed [      chg_pkg::err_w(CFG):0]       w_sd,
   output logic signed [      chg_pkg::err_w(CFG):0]       w_bp,
   output logic signed [      chg_pkg::err_w(CFG):0]       w_b1,
   output logic signed [      chg_pkg::err_w(CFG):0]       w_bd,
@@ -57,7 +58,9 @@ module chg_error_figures #(
   localparam int TERM_W = PW + 1;
 
   localparam int R_SHIFT_G = 5;
-  localparam int R_SHIFT_S = 6;
+
+  // the S row bound is 8 a_S^2
+  localparam int S_ROW_SCALE = 3;
 
   // ==========================================================================
   // Schedule (phase 0 is the cycle after load)
@@ -77,10 +80,12 @@ module chg_error_figures #(
   localparam int FAR_SB = 10;
   localparam int S_GAIN = 11;
   localparam int WEIGHT_PRODUCTS = 12;
-  localparam int DET_GB = 12;
-  localparam int DET_CROSS = 13;
-  localparam int DET_FLOOR = 14;
-  localparam int PRODUCTS = 15;
+  localparam int S_ROW = 12;
+  localparam int FIRST_PRODUCTS = 13;
+  localparam int DET_GB = 13;
+  localparam int DET_CROSS = 14;
+  localparam int DET_FLOOR = 15;
+  localparam int PRODUCTS = 16;
   localparam int TAG_W = $clog2(PRODUCTS);
 
   // A product issued at phase p is in its slot from phase p + ISSUE_TO_SLOT.
@@ -92,6 +97,8 @@ module chg_error_figures #(
   localparam int SENS_PHASE = ENTRY_PHASE + 1;
   localparam int ROW_PHASE = FIRST_ISSUE + FAR_SB + ISSUE_TO_SLOT;
   localparam int GAIN_PHASE = FIRST_ISSUE + S_GAIN + ISSUE_TO_SLOT;
+  localparam int SPAN_PHASE = WEIGHT_PHASE + 1;
+  localparam int S_ROW_PHASE = FIRST_ISSUE + S_ROW + ISSUE_TO_SLOT;
   localparam int DET_PHASE = DET_ISSUE + (DET_FLOOR - DET_GB) + ISSUE_TO_SLOT;
   localparam int LAST_PHASE = DET_PHASE + 1;
   localparam int PHASE_W = $clog2(LAST_PHASE + 2);
@@ -179,8 +186,22 @@ module chg_error_figures #(
     end
   end
 
+  // a_S = |w_s1| + |w_sd|, for the S row bound
+  typedef logic [WW-1:0] span_t;
+
+  span_t s_span_q;
+
+  always_ff @(posedge clk) begin
+    if (at_phase(SPAN_PHASE)) begin
+      s_span_q <= span_t'(w_s1_q[WW-1] ? -w_s1_q : w_s1_q)
+          + span_t'(w_sd_q[WW-1] ? -w_sd_q : w_sd_q);
+    end
+  end
+
   assign r0   = r0_q;
   assign r1   = r1_q;
+  assign w_s1 = w_s1_q;
+  assign w_sd = w_sd_q;
   assign w_bp = w_bp_q;
   assign w_b1 = w_b1_q;
   assign w_bd = w_bd_q;
@@ -215,11 +236,11 @@ module chg_error_figures #(
     issue_a   = '0;
     issue_b   = '0;
     if (running_q && phase_q >= PHASE_W'(FIRST_ISSUE)
-        && phase_q < PHASE_W'(FIRST_ISSUE + WEIGHT_PRODUCTS)) begin
+        && phase_q < PHASE_W'(FIRST_ISSUE + FIRST_PRODUCTS)) begin
       issue     = 1'b1;
       issue_tag = TAG_W'(phase_q - PHASE_W'(FIRST_ISSUE));
     end else if (running_q && phase_q >= PHASE_W'(DET_ISSUE)
-        && phase_q < PHASE_W'(DET_ISSUE + PRODUCTS - WEIGHT_PRODUCTS)) begin
+        && phase_q < PHASE_W'(DET_ISSUE + PRODUCTS - DET_GB)) begin
       issue     = 1'b1;
       issue_tag = TAG_W'(phase_q - PHASE_W'(DET_ISSUE)) + TAG_W'(DET_GB);
     end
@@ -236,6 +257,7 @@ module chg_error_figures #(
       TAG_W'(ONE_SB):    begin issue_a = FACTOR_W'(w_s1_q); issue_b = FACTOR_W'(w_b1_q); end
       TAG_W'(FAR_SB):    begin issue_a = FACTOR_W'(w_sd_q); issue_b = FACTOR_W'(w_bd_q); end
       TAG_W'(S_GAIN):    begin issue_a = FACTOR_W'(r0_q);   issue_b = FACTOR_W'(w_s1_q); end
+      TAG_W'(S_ROW):     begin issue_a = FACTOR_W'(s_span_q); issue_b = FACTOR_W'(s_span_q); end
       TAG_W'(DET_GB):    begin issue_a = h_g_q;             issue_b = h_b_q;             end
       TAG_W'(DET_CROSS): begin issue_a = h_gb_q;            issue_b = h_gb_q;            end
       TAG_W'(DET_FLOOR): begin issue_a = h_g_q;             issue_b = p2;                end
@@ -444,20 +466,16 @@ module chg_error_figures #(
   localparam int SENS_W = PW + 3;
 
   logic signed [SENS_W-1:0] b_sens;
-  logic signed [SENS_W-1:0] alt_sens;
   logic signed [SENS_W-1:0] p2_wide;
   logic                     b_sens_low_q;
-  logic                     alt_low_q;
   logic                     s_gain_low_q;
 
   assign b_sens   = SENS_W'(slot_q[P_BB]) + (SENS_W'(slot_q[FAR_BB]) <<< 1);
-  assign alt_sens = SENS_W'(slot_q[P_BB]) + (SENS_W'(slot_q[FAR_BB]) <<< 2);
   assign p2_wide  = SENS_W'(p2);
 
   always_ff @(posedge clk) begin
     if (at_phase(SENS_PHASE)) begin
       b_sens_low_q <= b_sens < (p2_wide >>> b_sens_shift);
-      alt_low_q    <= alt_sens < (p2_wide >>> alt_shift);
     end
     if (at_phase(GAIN_PHASE)) begin
       s_gain_low_q <= SENS_W'(slot_q[S_GAIN]) < (p2_wide >>> s_sens_shift);
@@ -496,24 +514,23 @@ module chg_error_figures #(
 
   assign det_high = det_high_q + DET_HIGH_W'(det_carry_q);
 
-  // leading ones of s_gain and h'(B)
-  localparam int GAIN_POS_W = $clog2(PW);
+  // leading ones of the S and B row bounds
   localparam int ROW_POS_W = $clog2(HW);
 
-  prod_t                 gain_positive;
-  logic                  gain_found;
-  logic [GAIN_POS_W-1:0] gain_position;
+  row_t                  s_row;
+  logic                  s_row_found;
+  logic [ ROW_POS_W-1:0] s_row_position;
   logic                  row_found;
   logic [ ROW_POS_W-1:0] row_position;
 
-  assign gain_positive = slot_q[S_GAIN][PW-1] ? '0 : slot_q[S_GAIN];
+  assign s_row = HW'(det_slot_q[S_ROW-WEIGHT_PRODUCTS]) << S_ROW_SCALE;
 
   chg_lead_one #(
-    .WIDTH(PW)
-  ) u_gain_lead (
-    .value   (gain_positive),
-    .found   (gain_found),
-    .position(gain_position)
+    .WIDTH(HW)
+  ) u_s_row_lead (
+    .value   (s_row),
+    .found   (s_row_found),
+    .position(s_row_position)
   );
 
   chg_lead_one #(
@@ -528,8 +545,8 @@ module chg_error_figures #(
   logic signed [STEP_SHIFT_W-1:0] shift_b_q;
 
   always_ff @(posedge clk) begin
-    if (at_phase(GAIN_PHASE + 1)) begin
-      shift_s_q <= gain_found ? STEP_SHIFT_W'(gain_position) - STEP_SHIFT_W'(EF - R_SHIFT_S) : '0;
+    if (at_phase(S_ROW_PHASE)) begin
+      shift_s_q <= s_row_found ? STEP_SHIFT_W'(s_row_position) - STEP_SHIFT_W'(COEF_W) : '0;
     end
     if (at_phase(ROW_PHASE + 4)) begin
       shift_b_q <= row_found ? STEP_SHIFT_W'(row_position) - STEP_SHIFT_W'(COEF_W) : '0;
@@ -555,7 +572,7 @@ module chg_error_figures #(
       if (at_phase(LAST_PHASE)) begin
         b_freeze   <= p_positive && (det_high[DET_HIGH_W-1] || b_sens_low_q);
         s_freeze   <= p_positive && s_gain_low_q;
-        b_alt_hold <= p_positive && (lag_three || alt_low_q);
+        b_alt_hold <= p_positive && lag_three;
         shift_s    <= shift_s_q;
         shift_b    <= shift_b_q;
       end
@@ -576,8 +593,9 @@ module chg_error_figures #(
 
   assign check_off = !rst_n;
 
-  if (ROW_PHASE + 4 >= LAST_PHASE || GAIN_PHASE + 1 >= LAST_PHASE
-      || FIRST_ISSUE + WEIGHT_PRODUCTS > DET_ISSUE) begin : g_schedule_check
+  if (ROW_PHASE + 4 >= LAST_PHASE || GAIN_PHASE >= LAST_PHASE || S_ROW_PHASE >= LAST_PHASE
+      || SPAN_PHASE >= FIRST_ISSUE + S_ROW || FIRST_ISSUE + FIRST_PRODUCTS > DET_ISSUE)
+  begin : g_schedule_check
     $error("chg_error_figures: a figure is late for the verdict");
   end
 
@@ -591,7 +609,7 @@ module chg_error_figures #(
 
   a_one_issue :
   assert property (@(posedge clk) disable iff (check_off) issue |-> !(phase_q >= PHASE_W'(
-      FIRST_ISSUE + WEIGHT_PRODUCTS) && phase_q < PHASE_W'(DET_ISSUE)))
+      FIRST_ISSUE + FIRST_PRODUCTS) && phase_q < PHASE_W'(DET_ISSUE)))
   else $error("chg_error_figures: product issued outside its phases");
 
   // the det comparison against a single subtract
@@ -617,9 +635,20 @@ module chg_error_figures #(
       |-> det_high[DET_HIGH_W-1] == det_check_q[DET_W-1])
   else $error("chg_error_figures: split det comparison is wrong");
 
+  // a_S^2 stays below 2^(2 WW), so 8 a_S^2 fits HW bits unshortened
+  logic check_s_row;
+
+  assign check_s_row = at_phase(S_ROW_PHASE);
+
+  a_s_row_fits :
+  assert property (@(posedge clk) disable iff (check_off) check_s_row
+      |-> det_slot_q[S_ROW-WEIGHT_PRODUCTS] >= 0
+      && det_slot_q[S_ROW-WEIGHT_PRODUCTS] < (DW'(1) <<< (HW - S_ROW_SCALE)))
+  else $error("chg_error_figures: S row bound out of its width");
+
   a_shift_range :
   assert property (@(posedge clk) disable iff (check_off) done_q |-> shift_b >= -STEP_SHIFT_W'(
-      COEF_W) && shift_s >= -STEP_SHIFT_W'(EF - R_SHIFT_S))
+      COEF_W) && shift_s >= -STEP_SHIFT_W'(COEF_W - S_ROW_SCALE))
   else $error("chg_error_figures: step shift out of range");
 `endif
 
