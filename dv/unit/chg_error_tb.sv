@@ -36,7 +36,6 @@ module chg_error_tb #(
     input  int     b_det_shift,
     input  int     b_sens_shift,
     input  int     s_sens_shift,
-    input  int     alt_shift,
     output int     e_k[16],
     output int     e_g[16],
     output int     e_s[16],
@@ -152,6 +151,10 @@ module chg_error_tb #(
   int     directed_seen[3][2];
   int     lag_seen[2];
   int     saturated_seen;
+  int     skew_seen;
+  int     skew_saturated_seen;
+  int     s_shift_min;
+  int     s_shift_max;
   int     reason_seen[NUM_REASONS];
   int     power_log2_min;
   int     power_log2_max;
@@ -404,7 +407,6 @@ module chg_error_tb #(
       setting.b_det_shift  = 5'($urandom);
       setting.b_sens_shift = 5'($urandom);
       setting.s_sens_shift = 5'($urandom);
-      setting.alt_shift    = 5'($urandom);
     end else if ($urandom_range(1) == 0) begin
       setting.low_power    = 6'(int'($urandom_range(12)) - 4);
       setting.degen_shift  = 5'($urandom_range(2, 10));
@@ -413,7 +415,6 @@ module chg_error_tb #(
       setting.b_det_shift  = 5'($urandom_range(4, 14));
       setting.b_sens_shift = 5'($urandom_range(4, 14));
       setting.s_sens_shift = 5'($urandom_range(4, 14));
-      setting.alt_shift    = 5'($urandom_range(4, 14));
     end
     setting.clip_limit   = $urandom_range(3) == 0 ? COUNT_W'($urandom) : COUNT_W'($urandom_range(64));
     setting.revert_count = 4'($urandom);
@@ -467,12 +468,12 @@ module chg_error_tb #(
         period_log2 = BLOCK_LOG2_MIN;
       end
       // Freezes on and off. Two tones either side of fs/4 show B only
-      // through the pair sums it shares with S, so they freeze B and hold
-      // its alternating pattern. With two lanes the lag-3 sum takes even
-      // samples only and sees such tones, so a tone at fs/4 that leaves
-      // lane 1 at zero stands in for them. The slowest tone of the window
-      // also freezes S, and d = 3 always holds the pattern. A low band
-      // observes both.
+      // through the pair sums it shares with S, so they freeze B. With two
+      // lanes the lag-3 sum takes even samples only and sees such tones, so
+      // a tone at fs/4 that leaves lane 1 at zero stands in for them. The
+      // slowest tone of the window also freezes S. A low band observes both.
+      // The alternating pattern is held at d = 3 only, which two lanes never
+      // take, so there it must stay released.
       11, 12, 13, 14, 15, 16: begin
         kind        = index inside {11, 13} ? KIND_TONE : index inside {12, 14} ? KIND_LOW_BAND
                                                                               : KIND_WHITE;
@@ -553,7 +554,7 @@ module chg_error_tb #(
                                    int'(next_qual.coh_shift), int'(next_qual.mean_shift),
                                    int'(next_qual.clip_limit),
                                    int'(next_qual.b_det_shift), int'(next_qual.b_sens_shift),
-                                   int'(next_qual.s_sens_shift), int'(next_qual.alt_shift),
+                                   int'(next_qual.s_sens_shift),
                                    expect_e_k, expect_e_g, expect_e_s, expect_e_b, expect_shift,
                                    expect_metric);
     if (spread_case && !short_case && index % 2 == 0)
@@ -591,9 +592,17 @@ module chg_error_tb #(
       flag_seen[1][expect_verdict[8]]++;
       flag_seen[2][expect_verdict[12]]++;
       lag_seen[d - FAR_LAG_MIN]++;
+      if (expect_shift[FIELD_S] < s_shift_min)
+        s_shift_min = expect_shift[FIELD_S];
+      if (expect_shift[FIELD_S] > s_shift_max)
+        s_shift_max = expect_shift[FIELD_S];
     end
     for (int reason = 0; reason < NUM_REASONS; reason++)
       reason_seen[reason] += expect_verdict[reason];
+    for (int m = 0; m < L; m++) begin
+      skew_seen += expect_e_s[m] != 0;
+      skew_saturated_seen += expect_e_s[m] == limit || expect_e_s[m] == -limit;
+    end
     for (int m = 0; m < L; m++)
       if (expect_e_g[m] == limit || expect_e_g[m] == -limit || expect_e_k[m] == limit
           || expect_e_k[m] == -limit || expect_e_b[m] == grad_limit || expect_e_b[m] == -grad_limit)
@@ -624,6 +633,8 @@ module chg_error_tb #(
     snap_cycle     = -1;
     power_log2_min = -1;
     power_log2_max = -1;
+    s_shift_min    = 1 << 16;
+    s_shift_max    = -(1 << 16);
     rst_n      = 1'b0;
     snap       = '0;
     snap_valid = 1'b0;
@@ -680,6 +691,8 @@ module chg_error_tb #(
       coverage = {coverage, $sformatf(" %0d", reason_seen[reason])};
     $display("coverage: %s", coverage);
     $display("coverage: L(P) from %0d to %0d", power_log2_min, power_log2_max);
+    $display("coverage: e_s nonzero %0d saturated %0d, r_S from %0d to %0d", skew_seen,
+             skew_saturated_seen, s_shift_min, s_shift_max);
     $display("schedule: verdict at +%0d, errors from +%0d to +%0d after snap_valid",
              verdict_offset, beat_first, beat_last);
 
@@ -688,13 +701,16 @@ module chg_error_tb #(
     else if (qualified_seen == 0)
       $display("FAIL chg_error_tb seed %s: no qualified block in %0d sequences", seed_name, sequences);
     else if (flag_seen[0][0] == 0 || flag_seen[0][1] == 0 || flag_seen[1][0] == 0
-             || flag_seen[1][1] == 0 || flag_seen[2][0] == 0 || flag_seen[2][1] == 0)
+             || flag_seen[1][1] == 0 || flag_seen[2][0] == 0 || (L > 2 && flag_seen[2][1] == 0))
       $display("FAIL chg_error_tb seed %s: a freeze flag kept one value over %0d sequences",
                seed_name, sequences);
     else if (directed_seen[0][0] == 0 || directed_seen[0][1] == 0 || directed_seen[1][0] == 0
-             || directed_seen[1][1] == 0 || directed_seen[2][0] == 0 || directed_seen[2][1] == 0)
+             || directed_seen[1][1] == 0 || directed_seen[2][0] == 0
+             || (L > 2 && directed_seen[2][1] == 0))
       $display("FAIL chg_error_tb seed %s: a freeze flag kept one value over the directed snapshots",
                seed_name);
+    else if (skew_seen == 0 || s_shift_min == s_shift_max)
+      $display("FAIL chg_error_tb seed %s: e_s stayed zero or r_S kept one value", seed_name);
     else if (L > 2 && (lag_seen[0] == 0 || lag_seen[1] == 0))
       $display("FAIL chg_error_tb seed %s: one far lag only over %0d sequences", seed_name, sequences);
     else if (mismatches != 0)
