@@ -137,6 +137,7 @@ module chg_adapt #(
 
   logic [FIELDS-1:0][Q_W-1:0] q_min;
   logic [FIELDS-1:0][Q_W-1:0] q_max;
+  logic [FIELDS-1:0][Q_W-1:0] q_free;
   logic [FIELDS-1:0][Q_W-1:0] q_load;
   logic [FIELDS-1:0]          frozen;
 
@@ -147,6 +148,7 @@ module chg_adapt #(
         gear_cfg[gear].step[field].q_min;
     assign q_max[field] = magnitude ? shift_top(gear_cfg[gear].mag[field]) :
         gear_cfg[gear].step[field].q_max;
+    assign q_free[field] = gear_cfg[gear].step[field].q_init;
     assign q_load[field] = magnitude ? gear_cfg[gear_next].mag[field].shift_min :
         gear_cfg[gear_next].step[field].q_init;
   end
@@ -177,6 +179,7 @@ module chg_adapt #(
       .magnitude (magnitude),
       .q_min     (q_min),
       .q_max     (q_max),
+      .q_free    (q_free),
       .up_run    (gear_cfg[gear].up_run),
       .load      (restart || promote),
       .q_load    (q_load),

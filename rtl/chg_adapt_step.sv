@@ -15,6 +15,7 @@ module chg_adapt_step #(
     input  logic                                                          magnitude,
     input  logic [    chg_pkg::NUM_FIELDS-1:0][         chg_pkg::Q_W-1:0] q_min,
     input  logic [    chg_pkg::NUM_FIELDS-1:0][         chg_pkg::Q_W-1:0] q_max,
+    input  logic [    chg_pkg::NUM_FIELDS-1:0][         chg_pkg::Q_W-1:0] q_free,
     input  logic [         chg_pkg::RUN_W-1:0]                            up_run,
     input  logic                                                          load,
     input  logic [    chg_pkg::NUM_FIELDS-1:0][         chg_pkg::Q_W-1:0] q_load,
@@ -231,6 +232,7 @@ module chg_adapt_step #(
   raw_exp_t                q           [FIELDS];
   raw_exp_t                cap_shift   [FIELDS];
   raw_exp_t                cap         [FIELDS];
+  raw_exp_t                free        [FIELDS];
   raw_exp_t                power_raw   [FIELDS];
   logic     [   EXP_W-1:0] power_exp   [FIELDS];
   raw_exp_t                amount      [FIELDS];
@@ -254,6 +256,13 @@ module chg_adapt_step #(
       cap[field] = raw_exp_t'(s1_lead[field]) - cap_shift[field];
       if (cap[field] < 0) begin
         cap[field] = '0;
+      end
+
+      // e_s sees smooth skew patterns far weaker than the alternating one,
+      // so the cap of S only acts on steps that grew above the gear's start
+      free[field] = raw_exp_t'(q_free[field]);
+      if (field == chg_pkg::FIELD_S && cap[field] < free[field]) begin
+        cap[field] = free[field];
       end
       if (magnitude) begin
         power_raw[field] = raw_exp_t'(s1_lead[field]) - q[field];

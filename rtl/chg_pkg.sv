@@ -186,7 +186,6 @@ package chg_pkg;
     logic [SHIFT_W-1:0]   b_det_shift;
     logic [SHIFT_W-1:0]   b_sens_shift;
     logic [SHIFT_W-1:0]   s_sens_shift;
-    logic [SHIFT_W-1:0]   alt_shift;
     logic [COUNT_W-1:0]   clip_limit;
     logic [3:0]           revert_count;
     logic [15:0]          acq_updates;
@@ -244,7 +243,7 @@ package chg_pkg;
   // The error and the coefficient scale alike with the build, so one set
   // serves every build.
   localparam int MAG_ACQ_RESET[NUM_FIELDS][2] = '{'{1, 3}, '{0, 7}, '{0, 7}, '{0, 7}};
-  localparam int MAG_TRK_RESET[NUM_FIELDS][2] = '{'{2, 0}, '{8, 0}, '{7, 0}, '{8, 0}};
+  localparam int MAG_TRK_RESET[NUM_FIELDS][2] = '{'{2, 0}, '{3, 0}, '{0, 0}, '{8, 0}};
 
   function automatic logic [Q_W-1:0] step_limit(chg_cfg_t cfg, int value);
     int limited;
@@ -254,21 +253,41 @@ package chg_pkg;
     return Q_W'(limited);
   endfunction
 
+  // Offsets of (q_min, q_max, q_init) of K at 16 lanes, where the block means
+  // carry input near fs/16 into K
+  localparam int K_WIDE_ACQ[3] = '{3, 0, 0};
+  localparam int K_WIDE_TRK[3] = '{4, 3, 3};
+
   // The skew floor drops at 16 lanes, where the smoothest skew pattern
-  // reaches e_s four times weaker than at eight.
-  function automatic int skew_floor_drop(chg_cfg_t cfg);
-    return (cfg.lanes > 8) ? 2 * (lane_bits(cfg) - 3) : 0;
+  // reaches e_s four times weaker than at eight. The 14-bit builds of two and
+  // four lanes track G and S with floors 2 lower, below the tone limit cycle
+  // that the default floors leave.
+  function automatic int step_offset(chg_cfg_t cfg, bit tracking, int field, int which);
+    int offset;
+    offset = int'(cfg.coef_w) - STEP_BASE_COEF_W;
+    if (field == FIELD_S && which == 0 && cfg.lanes > 8) begin
+      offset -= 2 * (lane_bits(cfg) - 3);
+    end
+    if (field == FIELD_K && cfg.lanes > 8) begin
+      offset += tracking ? K_WIDE_TRK[which] : K_WIDE_ACQ[which];
+    end
+    if ((field == FIELD_G || field == FIELD_S) && tracking && which == 0
+        && cfg.width >= 14 && cfg.lanes <= 4) begin
+      offset -= 2;
+    end
+    return offset;
   endfunction
 
   function automatic step_cfg_t step_reset(chg_cfg_t cfg, bit tracking, int field);
     step_cfg_t step;
-    int        shift;
-    int        floor_drop;
-    shift        = int'(cfg.coef_w) - STEP_BASE_COEF_W;
-    floor_drop   = (field == FIELD_S) ? skew_floor_drop(cfg) : 0;
-    step.q_min   = step_limit(cfg, (tracking ? STEP_TRK_BASE[field][0] : STEP_ACQ_BASE[field][0]) + shift - floor_drop);
-    step.q_max   = step_limit(cfg, (tracking ? STEP_TRK_BASE[field][1] : STEP_ACQ_BASE[field][1]) + shift);
-    step.q_init  = step_limit(cfg, (tracking ? STEP_TRK_BASE[field][2] : STEP_ACQ_BASE[field][2]) + shift);
+    int        bound[3];
+    for (int which = 0; which < 3; which++) begin
+      bound[which] = (tracking ? STEP_TRK_BASE[field][which] : STEP_ACQ_BASE[field][which])
+          + step_offset(cfg, tracking, field, which);
+    end
+    step.q_min  = step_limit(cfg, bound[0]);
+    step.q_max  = step_limit(cfg, bound[1]);
+    step.q_init = step_limit(cfg, bound[2]);
     return step;
   endfunction
 
@@ -295,9 +314,8 @@ package chg_pkg;
     coh_shift:     5'd4,
     mean_shift:    5'd6,
     b_det_shift:   5'd10,
-    b_sens_shift:  5'd10,
+    b_sens_shift:  5'd4,
     s_sens_shift:  5'd10,
-    alt_shift:     5'd10,
     clip_limit:    25'd16,
     revert_count:  4'd4,
     acq_updates:   16'd64

@@ -121,7 +121,6 @@ module chg_regs #(
   localparam int FREEZE_B_DET_SHIFT_LSB = 0;
   localparam int FREEZE_B_SENS_SHIFT_LSB = 8;
   localparam int FREEZE_S_SENS_SHIFT_LSB = 16;
-  localparam int FREEZE_ALT_SHIFT_LSB = 24;
 
   // gear words
   localparam int GEAR_WORD_BLOCK = 0;
@@ -406,7 +405,6 @@ module chg_regs #(
           qual_q.b_det_shift  <= pwdata[FREEZE_B_DET_SHIFT_LSB+:SHIFT_W];
           qual_q.b_sens_shift <= pwdata[FREEZE_B_SENS_SHIFT_LSB+:SHIFT_W];
           qual_q.s_sens_shift <= pwdata[FREEZE_S_SENS_SHIFT_LSB+:SHIFT_W];
-          qual_q.alt_shift    <= pwdata[FREEZE_ALT_SHIFT_LSB+:SHIFT_W];
         end
         SEL_GEAR: begin
           unique case (decode_q.word)
@@ -714,7 +712,6 @@ module chg_regs #(
         read_data[FREEZE_B_DET_SHIFT_LSB+:SHIFT_W]  = qual_q.b_det_shift;
         read_data[FREEZE_B_SENS_SHIFT_LSB+:SHIFT_W] = qual_q.b_sens_shift;
         read_data[FREEZE_S_SENS_SHIFT_LSB+:SHIFT_W] = qual_q.s_sens_shift;
-        read_data[FREEZE_ALT_SHIFT_LSB+:SHIFT_W]    = qual_q.alt_shift;
       end
       SEL_GEAR:                                        read_data = gear_word;
       SEL_COUNTER:                                     read_data = counter_word;
