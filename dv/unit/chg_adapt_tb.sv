@@ -21,6 +21,7 @@ module chg_adapt_tb #(
     input  int clamp_max[4],
     input  int q_min[4],
     input  int q_max[4],
+    input  int q_free[4],
     input  int up_run,
     input  int leak_shift,
     inout  int q[4],
@@ -203,6 +204,8 @@ module chg_adapt_tb #(
   // negative, zero and positive, magnitude steps at 1, between and at the
   // top, frozen fields skipped, and hold passes with an alternating part
   int     cap_bound[4][3];
+  int     skew_floor_seen[3];
+  int     skew_floor_errors;
   int     proportional_seen[4][3];
   int     frozen_skips[4];
   int     alt_corrections;
@@ -566,16 +569,44 @@ module chg_adapt_tb #(
     return position;
   endfunction
 
+  function automatic int exponent_limit(int exponent);
+    return exponent < 0 ? 0 : exponent > C - 2 ? C - 2 : exponent;
+  endfunction
+
   // Notes which step form decided the update of one field, from the step
-  // state after it (q') and the written value before the hold pass.
+  // state after it (q') and the written value before the hold pass. The
+  // sign-mode step of S is also checked against 2^min(q', max(cap, QINIT)),
+  // and its cap is counted only where it binds at or above QINIT.
   function automatic void note_step(int field, int error, int q_next, int step);
-    int size  = error < 0 ? -error : error;
-    int shift = field == FIELD_K ? 1 : block_shift[field];
-    int cap   = lead_of(size) - shift;
-    int kind  = shift < 0 ? 0 : shift == 0 ? 1 : 2;
+    int size   = error < 0 ? -error : error;
+    int shift  = field == FIELD_K ? 1 : block_shift[field];
+    int cap    = lead_of(size) - shift;
+    int kind   = shift < 0 ? 0 : shift == 0 ? 1 : 2;
+    int q_init = int'(gear_cfg[model_gear].step[FIELD_S].q_init);
+    bit plain  = 1'b1;
     if (cap < 0) cap = 0;
-    if (!magnitude && cap < q_next && cap <= C - 2 && step == (1 << cap))
+
+    if (!magnitude && field == FIELD_S) begin
+      int floored = cap < q_init ? q_init : cap;
+      int exponent = exponent_limit(q_next < floored ? q_next : floored);
+      if (step != (1 << exponent)) begin
+        skew_floor_errors++;
+        if (skew_floor_errors <= SHOW_MAX)
+          $display("ERROR S step %0d, expected 2^%0d (q' %0d, cap %0d, QINIT %0d)",
+                   step, exponent, q_next, cap, q_init);
+      end
+      plain = cap >= q_init;
+      if (cap < q_next && cap < q_init && q_init < q_next && q_init <= C - 2)
+        skew_floor_seen[1]++;
+      if (cap < q_next && q_next <= q_init && q_next <= C - 2)
+        skew_floor_seen[2]++;
+    end
+
+    if (!magnitude && plain && cap < q_next && cap <= C - 2 && step == (1 << cap)) begin
       cap_bound[field][kind]++;
+      if (field == FIELD_S)
+        skew_floor_seen[0]++;
+    end
     if (magnitude && field != FIELD_K)
       proportional_seen[field][step <= 1 ? 0 : step >= (1 << (C - 2)) ? 2 : 1]++;
   endfunction
@@ -586,7 +617,7 @@ module chg_adapt_tb #(
 
   // expected shadow write of one lane, from the step state of the reference
   function automatic void predict_lane(int lane);
-    int error[4], coef[4], low[4], high[4], q_min[4], q_max[4];
+    int error[4], coef[4], low[4], high[4], q_min[4], q_max[4], q_free[4];
     int q[4], last[4], run[4], value[4], limited[4], frozen[4];
     gear_cfg_t setting = gear_cfg[model_gear];
 
@@ -603,6 +634,7 @@ module chg_adapt_tb #(
         q_min[field] = int'(setting.step[field].q_min);
         q_max[field] = int'(setting.step[field].q_max);
       end
+      q_free[field] = int'(setting.step[field].q_init);
       q[field]     = step_q[lane][field];
       last[field]  = step_last[lane][field];
       run[field]   = step_run[lane][field];
@@ -610,7 +642,7 @@ module chg_adapt_tb #(
     for (int field = 0; field < 4; field++)
       frozen[field] = frozen_field(field);
     chg_ref_adapt_lane(C, int'(magnitude), frozen, block_shift, error, coef,
-                       low, high, q_min, q_max, int'(setting.up_run), int'(setting.leak_shift),
+                       low, high, q_min, q_max, q_free, int'(setting.up_run), int'(setting.leak_shift),
                        q, last, run, value, limited);
     for (int field = 0; field < 4; field++) begin
       if (error[field] != 0 && frozen[field])
@@ -998,13 +1030,14 @@ module chg_adapt_tb #(
   // their average by up to 700 LSB. Each lane sees the error of its distance
   // d from the average, truncated toward zero, as 16 d for the taps with a
   // step shift of 4 and as -2 d for K, so the cap limits every step to
-  // 2^L(d). Returns the number of lane pairs on either side of the average
-  // whose order the block reversed.
+  // 2^L(d). QINIT is 0, because the cap of S only acts above it. Returns the
+  // number of lane pairs on either side of the average whose order the block
+  // reversed.
   task automatic closing_lanes(output int passed);
     loop_settings(3, 0);
     for (int index = 0; index < 2; index++)
       for (int field = 0; field < 4; field++)
-        gear_cfg[index].step[field] = '{q_min: 5'd10, q_max: 5'd10, q_init: 5'd10};
+        gear_cfg[index].step[field] = '{q_min: 5'd10, q_max: 5'd10, q_init: 5'd0};
     for (int lane = 0; lane < L; lane++)
       for (int field = 0; field < 4; field++)
         set_field(active, lane, field, int'($urandom_range(1400)) - 700);
@@ -1198,6 +1231,35 @@ module chg_adapt_tb #(
     end
   endtask
 
+  // Sign-mode S with q' held at 10 and QINIT at 6, then at 12, against S
+  // errors whose cap L(abs(e)) - r sweeps 0 to 12 over the lanes and blocks,
+  // with r of -2, 0 and 2. Signs alternate over lanes and blocks to keep the
+  // lanes within their clamps. note_step checks every step against the floor.
+  task automatic skew_floor();
+    loop_settings(3, 0);
+    for (int index = 0; index < 2 * LOOP_RUN; index++) begin
+      int q_init = index < LOOP_RUN ? 6 : 12;
+      int shift  = 2 * (index % 3) - 2;
+      for (int gear_index = 0; gear_index < 2; gear_index++)
+        gear_cfg[gear_index].step[FIELD_S] = '{q_min: 5'd10, q_max: 5'd10, q_init: Q_W'(q_init)};
+      if (index % LOOP_RUN == 0) begin
+        gap(2);
+        pulse_commit();
+      end
+      block_shift[FIELD_S] = shift;
+      for (int lane = 0; lane < L; lane++) begin
+        int cap  = (index * L + lane) % 13;
+        int size = 1 << exponent_limit(cap + shift);
+        size |= int'($urandom_range(size - 1));
+        for (int field = 0; field < 4; field++)
+          block_error[lane][field] = field == FIELD_S ? ((lane + index) % 2 == 0 ? size : -size) : 0;
+      end
+      gap(3);
+      run_block(0);
+      land_swap();
+    end
+  endtask
+
   // ACQ_UPDATES lowered below the update count changes the gear at the next
   // update.
   task automatic lowered_limit(output int tracking_before, output int tracking_after);
@@ -1272,6 +1334,7 @@ module chg_adapt_tb #(
     outlier(1'b0, moved_sign, outlier_bound, overshoot_sign);
     outlier(1'b1, moved_magnitude, outlier_bound, overshoot_magnitude);
     closing_lanes(passed_lanes);
+    skew_floor();
     lowered_limit(tracking_before, tracking_after);
     magnitude_start(start_seen, start_designed);
     revert_walk(walked, walk_reverts);
@@ -1293,6 +1356,8 @@ module chg_adapt_tb #(
                FIELD_LABEL[field], cap_bound[field][0], cap_bound[field][1], cap_bound[field][2],
                proportional_seen[field][0], proportional_seen[field][1], proportional_seen[field][2],
                frozen_skips[field]);
+    $display("S floor: cap bound at or above QINIT %0d, floor bound %0d, q' at or below QINIT %0d, %0d steps off the rule",
+             skew_floor_seen[0], skew_floor_seen[1], skew_floor_seen[2], skew_floor_errors);
     $display("outlier: other lanes' mean moved %.2f and %.2f LSB (sign, magnitude), bound %.2f, overshoot %.2f and %.2f",
              moved_sign, moved_magnitude, outlier_bound, overshoot_sign, overshoot_magnitude);
 
@@ -1343,6 +1408,11 @@ module chg_adapt_tb #(
           findings++;
         end
       end
+    end
+    if (skew_floor_errors != 0 || skew_floor_seen[0] == 0 || skew_floor_seen[1] == 0
+        || skew_floor_seen[2] == 0) begin
+      $display("ERROR S floor: a sign-mode S step off 2^min(q', max(cap, QINIT)), or a case not seen");
+      findings++;
     end
     if (passed_lanes != 0) begin
       $display("ERROR closing lanes: two lanes closing on each other passed in one block");
