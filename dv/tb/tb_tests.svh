@@ -815,12 +815,16 @@
   endfunction
 
   // Reset step bounds of the default build, (q_min, q_max, q_init) of K, G,
-  // S and B. Other builds add C - 18 to every field, 16-lane builds take 2
-  // from the Q_MIN of S, and every bound is limited to 0 to C - 2.
+  // S and B. Other builds add C - 18 to every bound, 16-lane builds take 2
+  // from the Q_MIN of S and add 3/0/0 (acquisition) and 4/3/3 (tracking) to
+  // K, the 14-bit builds of two and four lanes take 2 from the tracking Q_MIN
+  // of G and S, and every bound is limited to 0 to C - 2.
   localparam int RESET_STEP_ACQ [NUM_FIELDS][3] = '{'{2, 12, 8}, '{6, 11, 8}, '{6, 11, 7},
-                                                    '{0, 3, 0}};
+                                                    '{2, 11, 7}};
   localparam int RESET_STEP_TRK [NUM_FIELDS][3] = '{'{0, 2, 2}, '{2, 6, 6}, '{3, 6, 6},
-                                                    '{0, 0, 0}};
+                                                    '{0, 3, 3}};
+  localparam int RESET_K_WIDE_ACQ [3] = '{3, 0, 0};
+  localparam int RESET_K_WIDE_TRK [3] = '{4, 3, 3};
 
   function automatic bit [31:0] reset_step_word(bit tracking, int field);
     int bound [3];
@@ -828,6 +832,9 @@
       bound[i] = tracking ? RESET_STEP_TRK[field][i] : RESET_STEP_ACQ[field][i];
       bound[i] += C - 18;
       if (field == FIELD_S && i == 0 && L > 8) bound[i] -= 2;
+      if (field == FIELD_K && L > 8) bound[i] += tracking ? RESET_K_WIDE_TRK[i] : RESET_K_WIDE_ACQ[i];
+      if ((field == FIELD_G || field == FIELD_S) && tracking && i == 0 && W >= 14 && L <= 4)
+        bound[i] -= 2;
       if (bound[i] < 0) bound[i] = 0;
       if (bound[i] > C - 2) bound[i] = C - 2;
     end
@@ -851,7 +858,7 @@
     add_image(image, ADDR_QUAL, 32'd4 | (32'd6 << 8) | (32'd4 << 16) | (32'd6 << 24));
     add_image(image, ADDR_CLIP_LIMIT, 32'd16);
     add_image(image, ADDR_GUARD, 32'd4 | (32'd64 << 16));
-    add_image(image, ADDR_FREEZE, 32'h0a0a_0a0a);
+    add_image(image, ADDR_FREEZE, 32'h000a_040a);
     add_image(image, ADDR_GEAR_ACQ, 32'd14 | (32'd2 << 8));
     add_image(image, ADDR_GEAR_TRK, 32'd16 | (32'd3 << 8));
     for (int f = 0; f < NUM_FIELDS; f++) begin
@@ -862,8 +869,8 @@
     add_image(image, ADDR_GEAR_ACQ + 12'h18, revert_bound);
     add_image(image, ADDR_GEAR_TRK + 12'h14, good_bound);
     add_image(image, ADDR_GEAR_TRK + 12'h18, revert_bound);
-    add_image(image, ADDR_GEAR_ACQ + 12'h1c, 32'he868_e561);
-    add_image(image, ADDR_GEAR_TRK + 12'h1c, 32'h1009_0d02);
+    add_image(image, ADDR_GEAR_ACQ + 12'h1c, 32'he0e0_e061);
+    add_image(image, ADDR_GEAR_TRK + 12'h1c, 32'h0800_0302);
     for (int i = 0; i < NUM_COUNTERS; i++) add_image(image, ADDR_COUNTERS + 12'(4 * i), 32'h0);
     for (int f = 0; f < NUM_FIELDS; f++) begin
       add_image(image, clamp_addr(ADDR_CLAMP, f, 1'b0), -(32'h1 << (C - 1)));
@@ -889,7 +896,7 @@
     add_image(image, ADDR_QUAL, 32'h1f1f_1f3f, 32'hffff_ff3f);
     add_image(image, ADDR_CLIP_LIMIT, 32'h01ff_ffff);
     add_image(image, ADDR_GUARD, 32'hffff_000f);
-    add_image(image, ADDR_FREEZE, 32'h1f1f_1f1f);
+    add_image(image, ADDR_FREEZE, 32'h001f_1f1f);
     add_image(image, ADDR_GEAR_ACQ, 32'h001f_071f);
     add_image(image, ADDR_GEAR_TRK, 32'h001f_071f);
     for (int f = 0; f < NUM_FIELDS; f++) begin
@@ -2481,25 +2488,32 @@
 
   // The lane file is attached only once the enable write has completed, with
   // idle words before it, so line i of the output record is the correction of
-  // file word i (modulo the file length, as the file rewinds).
+  // file word i (modulo the file length, as the file rewinds). +magnitude=1
+  // sets MAGNITUDE in the same write as the enable.
   task automatic test_measure();
     longint  count;
     string   stim_file;
     string   out_file;
     adc_file file_source;
+    bit      magnitude;
     count = 1 << 16;
     void'($value$plusargs("words=%d", count));
+    void'($value$plusargs("magnitude=%d", magnitude));
     if (!$value$plusargs("stim_file=%s", stim_file) ||
         !$value$plusargs("out_file=%s", out_file)) begin
       report("measure: +stim_file= and +out_file= are required");
       return;
     end
 
-    // reset gears, sign mode
+    // reset gears
     directed = new(L, W);
     adc_src  = directed;
     wait_out_of_reset();
-    expect_write(ADDR_CTRL, CTRL_ENABLE, 1'b0);
+    expect_write(ADDR_CTRL, CTRL_ENABLE | (magnitude ? CTRL_MAGNITUDE : 0), 1'b0);
+    if (magnitude) begin
+      expect_read(ADDR_CTRL, CTRL_ENABLE | CTRL_MAGNITUDE);
+      $display("measure: magnitude mode");
+    end
 
     // replay and record
     file_source = new(L, W, stim_file);
