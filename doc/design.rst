@@ -275,9 +275,14 @@ are read during the sequence, so a write that acts by the end of cycle T+5
 applies to the block.
 The sequence has a fixed length for each build. With ``snap_valid`` high in
 cycle T+5, the guard's decision is issued in cycle T+5+SEQ_LEN, where
-SEQ_LEN = 3*LANES + 55. Of this, LANES + 3 cycles are the common-mode hold
-pass of section 6.5 and 20 cycles are the serial products of pass 1 (section
-5.3). ``seq_busy`` is high from cycle T+6 to cycle T+5+SEQ_LEN inclusive. The
+SEQ_LEN = 3*LANES + 55. The error former issues the verdict in cycle
+T+46+LANES and the errors of lanes 0 to LANES-1 in the cycles T+47+LANES to
+T+46+2*LANES, one lane per cycle. Pass 2 reads its first lane 21 cycles
+before that lane's error leaves, while the pass 1 figures of section 5.3.5
+still run. The last error therefore comes LANES + 14 cycles before the
+decision, where the adaptation engine needs at least LANES + 10 for the
+update of the last lane and the common-mode hold pass of section 6.5.
+``seq_busy`` is high from cycle T+6 to cycle T+5+SEQ_LEN inclusive. The
 decision takes effect at the end of its cycle: the last-good copy, the
 revert, the swap request, the gear change and the interrupt causes are all
 visible in the next cycle. Units that finish early wait for the fixed
@@ -474,15 +479,31 @@ signed.
 5.3.5 Schedule
 ^^^^^^^^^^^^^^
 
-Pass 1 reads the lanes as before and adds three mean products per lane
-(c(m, d - 1), c(m, d) and c(m, d + 1)) to the two it had. After the
-normalization it takes 20 cycles: the eleven weight products and s_gain are
-issued one per cycle, h'(B) and h_G, h_B and h_GB are added as the products
-return, s_row is issued in the cycle that waits for the last of these sums,
-and the three prod_DW products follow. The verdict is
-issued once all of them have been compared, before the first error of pass
-2. These are the 20 cycles counted in SEQ_LEN.
+Pass 1 reads lane m in cycle T+6+m and adds three mean products per lane
+(c(m, d - 1), c(m, d) and c(m, d + 1)) to the two it had. The lane sums are
+complete in cycle T+11+LANES, and the five correlations leave the
+normalizers in cycle T+16+LANES (cycle 0 below). The figures are then formed
+on one multiplier whose products are stored seven cycles after issue. The
+following table gives the cycles of the figures.
 
+=========  ===============================================================
+Cycle      Step
+=========  ===============================================================
+1          gradient weights
+2          a_S
+2 to 14    eleven weight products, s_gain and a_S * a_S issued, one a cycle
+17         own-lane entries h_G, h_B and h_GB
+18         B sensitivity test
+18 to 20   the three prod_DW products of the det test issued
+19 to 23   row sum h'(B) and r_B
+20         s_gain test
+21         r_S
+27 to 28   det test in two halves, freeze flags
+29         verdict formed from the flags and the qualifier
+=========  ===============================================================
+
+The verdict is registered in the next cycle, T+46+LANES. The multiplier is
+idle in cycles 15 to 17, so s_row added no cycle to the sequence.
 
 5.4 Qualifier
 -------------
