@@ -264,6 +264,7 @@ module chg_adapt_step #(
       if (field == chg_pkg::FIELD_S && cap[field] < free[field]) begin
         cap[field] = free[field];
       end
+
       if (magnitude) begin
         power_raw[field] = raw_exp_t'(s1_lead[field]) - q[field];
       end else begin
