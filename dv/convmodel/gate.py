@@ -49,6 +49,8 @@ SETTLE_DB = 1.0
 # B of the cases without bandwidth mismatch, rms LSB from its least-squares
 # value at C = 18, scaled with 2^(C - 18)
 B_FIT_LSB = 64
+# G of a lane with a gain step, from its least-squares value
+GAIN_STEP_TOLERANCE = 0.001
 
 # ============================================================================
 # Gears
@@ -128,6 +130,23 @@ MAIN_CASES = (("flat373", {"signal": "noise:0:0.373@-16"}),
 MAIN_BUILDS = ("b2w14c20", "default", "b16w14c20")
 
 
+def tone_band(lanes, block_log2, seed, count=8, low=0.01, high=0.15, spacing=0.02):
+    """Eight block-periodic tones of -15 dB in total (full scale / 8 rms), with
+    their lane-rate aliases spacing apart from each other and from DC and
+    the lane Nyquist rate."""
+    rng = np.random.default_rng(cm.seed_of(seed))
+    grid = lanes << block_log2
+    alias = lambda freq: min(freq * lanes % 1.0, 1.0 - freq * lanes % 1.0)
+    placed = []
+    while len(placed) < count:
+        freq = round((low + (high - low) * rng.uniform()) * grid) / grid
+        if spacing <= alias(freq) <= 0.5 - spacing and \
+                all(abs(alias(freq) - alias(other)) >= spacing for other in placed):
+            placed.append(freq)
+    level = -15.0 - 10.0 * np.log10(count)
+    return ",".join(f"tone:{freq:.10f}@{level:.3f}" for freq in placed)
+
+
 def gate_cases():
     cases = []
     for build in MAIN_BUILDS:
@@ -143,6 +162,17 @@ def gate_cases():
         lanes = BUILDS[build][0]
         cases.append({"name": f"midfit-{lanes}", "build": build, "signal": "noise:0.15:0.35@-16",
                       "mismatch_off": "bandwidth", "expect": "target", "b_fit": True})
+
+    # One lane's gain off by 1% on matched lanes, which G must take alone, in
+    # 2^10-word blocks with the gear change after 40 updates
+    short_gears = [(GEAR_ACQ, 10 | 2 << 8), (GEAR_TRK, 10 | 2 << 8), (GUARD, 4 | 40 << 16)]
+    for build, lane, gain in (("default", 5, 0.01), ("default", 2, -0.01),
+                              ("b16w14c20", 11, -0.01), ("b2w14c20", 1, 0.01)):
+        lanes = BUILDS[build][0]
+        cases.append({"name": f"gainstep{gain * 100:+.0f}-{lanes}", "build": build,
+                      "signal": tone_band(lanes, 10, f"gainstep{lanes}"), "mismatch_scale": 0.0,
+                      "gain_step": (lane, gain), "writes": short_gears, "words": 1 << 16,
+                      "expect": "gain_step"})
 
     # other builds
     for build in ("b2w8c14", "b16w8c14", "b4w14c20"):
@@ -194,6 +224,9 @@ def make_case(spec, words):
         mismatch.skew[:] = 0.0
     if spec.get("mismatch_off") == "bandwidth":
         mismatch.bandwidth[:] = 0.0
+    if "gain_step" in spec:
+        lane, gain = spec["gain_step"]
+        mismatch.gain[lane] = gain
     return cm.Case(build, mismatch, cm.Signal.parse(spec["signal"]), words,
                    spec.get("signal_seed", "heron"))
 
@@ -298,6 +331,7 @@ def run_case(spec, args, driver, gears):
 
     # engine
     writes = gear_writes(gears, lanes, coef_w, width) if gears else []
+    writes += [tuple(write) for write in spec.get("writes", [])]
     if "preset_b" in spec:
         lane, value = spec["preset_b"]
         writes.append((BANK_SHADOW + 0x10 * lane + 12, value & 0xFFFFFFFF))
@@ -461,6 +495,7 @@ def run_case(spec, args, driver, gears):
         "converge": converge, "converge_coef": converge_coef,
         "seconds": round(time.time() - started, 1), "exact_words": exact, "metrics": metrics,
         "b_rule": (rule_checked, rule_broken),
+        "gain_step": spec["gain_step"][0] if "gain_step" in spec else None,
         "final": {f: final[f].tolist() for f in cm.FIELDS},
         "optimum": {f: np.round(optimum[f], 2).tolist() for f in cm.FIELDS},
         "full": {f: np.round(full[f], 2).tolist() for f in cm.FIELDS},
@@ -486,6 +521,30 @@ def run_case(spec, args, driver, gears):
 # Report
 # ============================================================================
 
+def gain_step_failures(result):
+    """G of the stepped lane against the other lanes, held to GAIN_STEP_TOLERANCE
+    of its least-squares value, and every other lane to the same of their mean."""
+    failed = []
+    lane = result["gain_step"]
+    unit = 2.0 ** (result["coef_w"] + 1)
+    final = np.array(result["final"]["G"], float) / unit
+    full = np.array(result["full"]["G"], float) / unit
+    others = np.delete(final, lane).mean()
+    seen = final[lane] - others
+    target = full[lane] - np.delete(full, lane).mean()
+    result["gain_seen"] = (float(seen), float(target))
+    if abs(seen - target) >= GAIN_STEP_TOLERANCE:
+        failed.append("G of lane %d %.4f%% against the others, target %.4f%%"
+                      % (lane, 100 * seen, 100 * target))
+    spread = np.abs(np.delete(final, lane) - others).max()
+    if spread >= GAIN_STEP_TOLERANCE:
+        failed.append("G of a matched lane %.4f%% from the others" % (100 * spread))
+    reduction = result["coef_spur"]["before"] - result["coef_spur"]["after"]
+    if reduction < 20.0:
+        failed.append("spur reduction %.1f dB" % reduction)
+    return failed
+
+
 def verdicts(result):
     """Failed checks of one case, empty when it passes."""
     failed = []
@@ -510,6 +569,8 @@ def verdicts(result):
         return failed
     if expect == "report":
         return failed
+    if expect == "gain_step":
+        return failed + gain_step_failures(result)
     out = result["out_spur"]
     # An input that fills the band leaves no spur bins, so the interleaving
     # error against the lane-average reference is held to the same figure.
