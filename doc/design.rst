@@ -1204,16 +1204,6 @@ Every case is met in both modes. With the plain gradient G ended 0.31 to
 in B, which missed every case. The other lanes' G spread up to 0.075% from
 their mean (sign mode, sixteen lanes).
 
-The main list above was measured with the plain B gradient. With the net B
-error the cases in which B is frozen in every block are unchanged, and of
-the others at eight lanes noise over 0 to 0.115 ends +1.07 dB above the
-optimum in sign mode and +0.77 dB in magnitude mode (+0.82 and +0.63 dB
-before), over 0.40 to 0.48 +0.58 and +0.10 dB (+0.45 and +0.09 dB), and
-bandwidth mismatch alone over 0 to 0.28 and 0 to 0.45 +2.84 and +4.71 dB in
-sign mode (+3.19 and +4.78 dB) and +2.01 and +1.99 dB in magnitude mode
-(+2.01 and +2.42 dB). The other cases of the main list were not run again
-with it.
-
 The input level of the default build was swept on noise over 0.02 to 0.08
 from -30 dBFS rms to -12.2 dBFS rms, the highest level at which no sample of
 the record reaches full scale (overrange starts at -12.1 dBFS), and on the
