@@ -1178,32 +1178,6 @@ every block over 0 to 0.08 of the full rate in both modes, while over 0 to
 chance would give (z of -1.0 and 1.2 in sign mode, -0.8 and 1.0 in magnitude
 mode, against 3 required), so the wideband cases miss.
 
-The gain-step cases (gainstep) reproduce the closed-loop gain test of the
-top-level testbench on the C model: a converter without mismatch but one
-lane's gain, off by +1% or -1%, eight block-periodic tones over 0.01 to 0.15
-of the full rate at full scale / 8 rms, blocks of 2^10 words in both gears,
-the gear change after 40 updates and 2^16 words in all. A case is met when G
-of the stepped lane, less the mean of the others, ends within 0.1% of its
-least-squares value, G of every other lane within 0.1% of their mean, and
-the spur falls by 20 dB. The table below gives G of the stepped lane less
-its least-squares value and B of that lane less the others' mean, in
-percent, with the net B error of section 5.3.6, and G of the stepped lane
-with the plain gradient that preceded it.
-
-=============  =====  ========  ========  ========  ========  ===========  ===========
-Case           Lanes  G, sign   B, sign   G, mag.   B, mag.   Plain, sign  Plain, mag.
-=============  =====  ========  ========  ========  ========  ===========  ===========
-gainstep+1-8   8      -0.065    +0.019    -0.032    +0.001    +0.361       +0.184
-gainstep-1-8   8      +0.054    -0.017    +0.037    -0.008    -0.357       -0.191
-gainstep-1-16  16     +0.012    -0.008    +0.006    -0.004    -0.311       -0.189
-gainstep+1-2   2      -0.006    +0.004    -0.006    +0.004    +0.329       +0.244
-=============  =====  ========  ========  ========  ========  ===========  ===========
-
-Every case is met in both modes. With the plain gradient G ended 0.31 to
-0.36% short of its value in sign mode, with 0.18 to 0.22% of the correction
-in B, which missed every case. The other lanes' G spread up to 0.075% from
-their mean (sign mode, sixteen lanes).
-
 The input level of the default build was swept on noise over 0.02 to 0.08
 from -30 dBFS rms to -12.2 dBFS rms, the highest level at which no sample of
 the record reaches full scale (overrange starts at -12.1 dBFS), and on the
@@ -1477,17 +1451,10 @@ and 6.
 * The guard metric holds e_b and the revised e_s, which are larger than the
   former errors, and the reset GOOD_BOUND (LANES << (C - 1)) was set for the
   former ones, so on wideband noise the last-good bank is seldom written.
-  e_b net of G (section 5.3.6) is smaller again by up to c/2 and by the part
-  that G's error explains. The guard bounds were not changed and not
-  measured again.
-* r_B is taken from the row bound h'(B) of the plain B gradient. The net
-  error of section 5.3.6 is at most that gradient scaled by c/2 for a gain
-  error, but its loop gain has not been bounded for every lane pattern. It
-  was run on the cases of section 9.2 only.
+  The guard bounds were not changed and not measured again.
 * The pass-1 schedule of section 5.3.5 issues s_row in the cycle that waits
-  for the sums of the freeze test and the two products of the net B weights
-  after the prod_DW products, and pass 2 takes seven multiplies per lane
-  with one more in the depth of e_s. Neither has been built in RTL.
+  for the sums of the freeze test, and pass 2 takes seven multiplies per
+  lane with one more in the depth of e_s. Neither has been built in RTL.
 * The RTL has not been measured on these forms (``make targets``, section
   9.3). The measure test of the top-level testbench runs sign mode only, so
   the magnitude-mode cases m to p count as not measured until it takes
@@ -1496,8 +1463,4 @@ and 6.
   failed on the former design (B drifting along a direction that the
   low-band input hardly observes, and the other lanes' mean moving by more
   than delta/LANES + 1 LSB with the former step rule), and have not been
-  run on the C model of these forms. The default ``r2_gain`` scenario is
-  met on the C model (gainstep cases, section 9.2), with G of the stepped
-  lane up to 0.065% from its value in sign mode at eight lanes against the
-  test's 0.1%. The top-level test needs the RTL of section 5.3.6 and has not
-  been run on it.
+  run on the C model of these forms.
