@@ -1151,6 +1151,18 @@ every block over 0 to 0.08 of the full rate in both modes, while over 0 to
 chance would give (z of -1.0 and 1.2 in sign mode, -0.8 and 1.0 in magnitude
 mode, against 3 required), so the wideband cases miss.
 
+The gain-step cases (gainstep) reproduce the closed-loop gain test of the
+top-level testbench on the C model: a converter without mismatch but one
+lane's gain, off by +1% or -1%, eight block-periodic tones over 0.01 to 0.15
+of the full rate at full scale / 8 rms, blocks of 2^10 words in both gears,
+the gear change after 40 updates and 2^16 words in all. A case is met when G
+of the stepped lane, less the mean of the others, ends within 0.1% of its
+least-squares value, G of every other lane within 0.1% of their mean, and
+the spur falls by 20 dB. Every case misses in both modes. G of the stepped
+lane ends 0.31 to 0.36% short of its value in sign mode and 0.18 to 0.24%
+in magnitude mode, and B holds 0.18 to 0.22% and 0.11 to 0.14% of the
+correction (section 10).
+
 The input level of the default build was swept on noise over 0.02 to 0.08
 from -30 dBFS rms to -12.2 dBFS rms, the highest level at which no sample of
 the record reaches full scale (overrange starts at -12.1 dBFS), and on the
@@ -1437,3 +1449,10 @@ and 6.
   low-band input hardly observes, and the other lanes' mean moving by more
   than delta/LANES + 1 LSB with the former step rule), and have not been
   run on the C model of these forms.
+* One lane's gain step on a low band (gainstep cases, section 9.2): the
+  gradient of B holds 4 R(1) times e_g, so B takes part of a gain correction
+  in the first blocks and G ends 0.31 to 0.36% short of its value against
+  0.1%. Driving B by its gradient less h_GB / w_P(G) times e_g met every
+  gainstep case in both modes (G within 0.065%), but noise over 0 to 0.373
+  at two lanes then ended 6.67 dB above the optimum in sign mode, against
+  0.74 dB, so it was not kept.
