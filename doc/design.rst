@@ -505,6 +505,32 @@ Cycle      Step
 The verdict is registered in the next cycle, T+46+LANES. The multiplier is
 idle in cycles 15 to 17, so s_row added no cycle to the sequence.
 
+5.3.6 B weights net of G
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+A gain error d of lane m reaches e_g as w_P(G) * d and the gradient of B as
+h_GB * d, so B driven by its plain gradient would take its own full
+correction of a gain error that G also takes. B is therefore driven by its
+gradient less h_GB / w_P(G) times e_g, the Schur complement of G with G's
+own error standing for its gradient. The divide is avoided by scaling the
+weights of B by w_P(G), where prod(w_P(G), w) = 2 c w with c = P/2^L(P)
+below 2, and shifting out 2 bits:
+
+.. code-block:: text
+
+   b_P = sat_WW((c_P(G, B) - h_GB) >>> 2)
+   b_1 = sat_WW(prod(w_P(G), w_1(B)) >>> 2)
+   b_d = sat_WW(prod(w_P(G), w_d(B)) >>> 2)
+
+c_P(G, B) and h_GB are those of sections 5.3.2 and 5.3.3, and b_P, b_1 and
+b_d are WW bits. To first order the net error reads no gain error of lane
+m, which is left to G alone (the other lanes' gains still reach it through
+the lane averages). It is zero exactly where the plain gradient is zero once e_g is, so the point
+that G and B settle at is unchanged. Its scale is c/2, between 1/2 and 1 of
+the plain gradient, and r_B of section 5.3.4 is kept from h'(B), which bounds
+the plain gradient's loop gain.
+
+
 5.4 Qualifier
 -------------
 
@@ -618,12 +644,12 @@ Pass 2 forms the errors of lanes 0 to LANES-1 in order.
    e_s = sat(trunc(w_1(S) * t, EF) + trunc(w_d(S) * f, EF))
    u   = norm(pr[m] + pr[m-1] - 2 * A_pair)
    v   = norm(fr[m] + fr[m-d] - 2 * A_far)
-   e_b = sat_GW(trunc(w_P(B) * e_g, EF) + trunc(w_1(B) * u, EF)
-                + trunc(w_d(B) * v, EF))
+   e_b = sat_GW(trunc(b_P * e_g, EF) + trunc(b_1 * u, EF) + trunc(b_d * v, EF))
 
-e_s and e_b are the gradients of the squared lane-to-lane error of the
-block's power, pair and far sums with respect to S and B of lane m, which
-the weights of section 5.3.1 make exact to first order. Each of their terms
+e_s is the gradient of the squared lane-to-lane error of the block's power,
+pair and far sums with respect to S of lane m, which the weights of section
+5.3.1 make exact to first order. e_b is the same gradient with respect to B,
+net of the part that G's error explains, with the weights of section 5.3.6. Each of their terms
 fits in EF + 6 bits. The pair difference of lane m also holds the gain
 errors of its neighbours, (g[m+1] - g[m-1]) times the lag-one product,
 which on low-band inputs outweighs the skew term. t removes it by

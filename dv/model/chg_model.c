@@ -277,6 +277,7 @@ int chg_ref_error(int lanes, int width, int coef_w,
   wide_t entry[LANES_MAX];
   wide_t row_b = 0;
   wide_t h_g, h_b, h_gb, p2, det, s_gain, s_span, s_row;
+  wide_t b_power, b_pair, b_far;
   wide_t total_metric = 0;
   struct normalizer norm;
   int    reasons = 0;
@@ -378,6 +379,13 @@ int chg_ref_error(int lanes, int width, int coef_w,
   normal_entries(cross, sense, CHG_FIELD_G, CHG_FIELD_B, lanes, d, entry);
   h_gb = entry[0];
 
+  /* B weights net of G. A gain error reaches e_g times w_P(G) and the B
+   * gradient times h_GB, so the weights are scaled by w_P(G) and the power
+   * term loses h_GB, which leaves the own-lane gain error to G alone. */
+  b_power = sat_symmetric(shift_down(cross[0][CHG_FIELD_G][CHG_FIELD_B] - h_gb, 2), weight_w);
+  b_pair  = sat_symmetric(shift_down(product(w_gp, w_b1, err_frac, prod_w), 2), weight_w);
+  b_far   = sat_symmetric(shift_down(product(w_gp, w_bd, err_frac, prod_w), 2), weight_w);
+
   /* freezes */
   p2   = shift_down(cross[0][CHG_FIELD_G][CHG_FIELD_G], 2);
   det  = product(h_g, h_b, err_frac, det_w) - product(h_gb, h_gb, err_frac, det_w);
@@ -460,8 +468,8 @@ int chg_ref_error(int lanes, int width, int coef_w,
                        err_w);
     wide_t gb;
 
-    gb = sat_symmetric(trunc_shift(w_bp * ep, err_frac) + trunc_shift(w_b1 * e1p, err_frac)
-                       + trunc_shift(w_bd * edp, err_frac), grad_w);
+    gb = sat_symmetric(trunc_shift(b_power * ep, err_frac) + trunc_shift(b_pair * e1p, err_frac)
+                       + trunc_shift(b_far * edp, err_frac), grad_w);
 
     e_k[m] = (int)ek;
     e_g[m] = (int)ep;

@@ -293,22 +293,26 @@ static void test_error_formulas(struct bench *b)
      * far sums at +-3 fall on the pair distances, and B's row sum is 18.625.
      * S's row bound is 8 * 1.25^2 = 12.5, shift 7. The G and B fit keeps det
      * 4.5 against h_G P^2 = 4.5, so nothing is frozen, and every lag-3 block
-     * holds the alternating B. */
+     * holds the alternating B. Net of G, h_GB is 5.25 against c_P(G, B) = 4,
+     * so e_b takes -1.25/4 on e_g and 2.5/4 on the pair sums (400 and 100
+     * give -125 + 62.5, rounded to even). */
     { "every weight, lag 3", 4, 3,
       { 4194704, 4193904, 4194304, 4194304 },
       { 2097352, 2096952, 2097252, 2097052 },
       { 300, -300, 0, 0 }, 4194304, -4194304, 0x1040,
-      { 400, -400, 0, 0 }, { 600, -375, 150, -375 }, { 925, -800, -125, 0 }, { 5, 7, 8 },
-      4150 },
+      { 400, -400, 0, 0 }, { 600, -375, 150, -375 }, { -63, 125, -62, 0 }, { 5, 7, 8 },
+      2550 },
     /* A tone at a sixth of the full rate on two lanes: R(1) 0.5, R(2) -0.5,
      * R(3) -1. B's weights equal G's (2 cos w = 1), det is zero and B is
      * frozen. Both neighbours are one lane, so the pair term of S is the
-     * pair difference, weighted 1.5. S's row bound is 18 and its shift 8. */
+     * pair difference, weighted 1.5. S's row bound is 18 and its shift 8.
+     * The far sums at lag 2 fall on the own lane, so h_GB is 4 + 4 * 0.25
+     * = 5, and e_b net of G is -0.25 * 100 - 0.25 * 120. */
     { "tone, two lanes", 2, 2,
       { 4194404, 4194204 },
       { 2097192, 2097112 },
       { -2097092, -2097212 }, 4194304, -8388608, 0x0C0,
-      { 100, -100 }, { 120, -120 }, { 140, -140 }, { 5, 8, 7 }, 440 }
+      { 100, -100 }, { 120, -120 }, { -55, 55 }, { 5, 8, 7 }, 440 }
   };
   size_t index;
 
