@@ -494,9 +494,9 @@ module chg_error #(
   logic signed [                   EW-1:0] r1;
   logic signed [                   WW-1:0] w_s1;
   logic signed [                   WW-1:0] w_sd;
-  logic signed [                   WW-1:0] w_bp;
-  logic signed [                   WW-1:0] w_b1;
-  logic signed [                   WW-1:0] w_bd;
+  logic signed [                   WW-1:0] b_power;
+  logic signed [                   WW-1:0] b_pair;
+  logic signed [                   WW-1:0] b_far;
 
   chg_error_figures #(
     .CFG(CFG)
@@ -518,9 +518,9 @@ module chg_error #(
     .r1          (r1),
     .w_s1        (w_s1),
     .w_sd        (w_sd),
-    .w_bp        (w_bp),
-    .w_b1        (w_b1),
-    .w_bd        (w_bd),
+    .b_power     (b_power),
+    .b_pair      (b_pair),
+    .b_far       (b_far),
     .done        (figures_done),
     .b_freeze    (b_freeze),
     .s_freeze    (s_freeze),
@@ -603,9 +603,9 @@ module chg_error #(
     .r1      (r1),
     .w_s1    (w_s1),
     .w_sd    (w_sd),
-    .w_bp    (w_bp),
-    .w_b1    (w_b1),
-    .w_bd    (w_bd),
+    .b_power (b_power),
+    .b_pair  (b_pair),
+    .b_far   (b_far),
     .in_valid(pass2_mult),
     .s       (s_q),
     .h       (norm_result[NORM_H]),

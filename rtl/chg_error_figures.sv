@@ -25,9 +25,9 @@ module chg_error_figures #(
   output logic signed [        chg_pkg::err_w(CFG)-1:0]   r1,
   output logic signed [      chg_pkg::err_w(CFG):0]       w_s1,
   output logic signed [      chg_pkg::err_w(CFG):0]       w_sd,
-  output logic signed [      chg_pkg::err_w(CFG):0]       w_bp,
-  output logic signed [      chg_pkg::err_w(CFG):0]       w_b1,
-  output logic signed [      chg_pkg::err_w(CFG):0]       w_bd,
+  output logic signed [      chg_pkg::err_w(CFG):0]       b_power,
+  output logic signed [      chg_pkg::err_w(CFG):0]       b_pair,
+  output logic signed [      chg_pkg::err_w(CFG):0]       b_far,
   // verdict fields
   output logic                                            done,
   output logic                                            b_freeze,
@@ -76,16 +76,18 @@ module chg_error_figures #(
   localparam int FAR_GG = 6;
   localparam int FAR_GB = 7;
   localparam int FAR_BB = 8;
-  localparam int ONE_SB = 9;
-  localparam int FAR_SB = 10;
-  localparam int S_GAIN = 11;
-  localparam int WEIGHT_PRODUCTS = 12;
-  localparam int S_ROW = 12;
-  localparam int FIRST_PRODUCTS = 13;
-  localparam int DET_GB = 13;
-  localparam int DET_CROSS = 14;
-  localparam int DET_FLOOR = 15;
-  localparam int PRODUCTS = 16;
+  localparam int NET_PAIR = 9;
+  localparam int NET_FAR = 10;
+  localparam int ONE_SB = 11;
+  localparam int FAR_SB = 12;
+  localparam int S_GAIN = 13;
+  localparam int WEIGHT_PRODUCTS = 14;
+  localparam int S_ROW = 14;
+  localparam int FIRST_PRODUCTS = 15;
+  localparam int DET_GB = 15;
+  localparam int DET_CROSS = 16;
+  localparam int DET_FLOOR = 17;
+  localparam int PRODUCTS = 18;
   localparam int TAG_W = $clog2(PRODUCTS);
 
   // A product issued at phase p is in its slot from phase p + ISSUE_TO_SLOT.
@@ -94,6 +96,7 @@ module chg_error_figures #(
   localparam int FIRST_ISSUE = 1;
   localparam int ENTRY_PHASE = FIRST_ISSUE + FAR_BB + ISSUE_TO_SLOT;
   localparam int DET_ISSUE = ENTRY_PHASE + 1;
+  localparam int NET_PHASE = FIRST_ISSUE + NET_FAR + ISSUE_TO_SLOT;
   localparam int SENS_PHASE = ENTRY_PHASE + 1;
   localparam int ROW_PHASE = FIRST_ISSUE + FAR_SB + ISSUE_TO_SLOT;
   localparam int GAIN_PHASE = FIRST_ISSUE + S_GAIN + ISSUE_TO_SLOT;
@@ -130,9 +133,15 @@ module chg_error_figures #(
   typedef logic signed [EW-1:0] norm_t;
   typedef logic signed [WW-1:0] weight_t;
 
-  localparam logic signed [WW+1:0] WEIGHT_LIMIT = (WW + 2)'((64'sd1 <<< (WW - 1)) - 1);
+  // Weights saturate from the width of c_P(G, B) - h_GB, which is the pair
+  // and far part of h_GB negated and fits one bit over the entry.
+  localparam int NET_W = H_W + 1;
 
-  function automatic weight_t sat_weight(logic signed [WW+1:0] value);
+  typedef logic signed [NET_W-1:0] net_t;
+
+  localparam net_t WEIGHT_LIMIT = NET_W'((64'sd1 <<< (WW - 1)) - 1);
+
+  function automatic weight_t sat_weight(net_t value);
     if (value > WEIGHT_LIMIT) begin
       return WW'(WEIGHT_LIMIT);
     end else if (value < -WEIGHT_LIMIT) begin
@@ -175,14 +184,14 @@ module chg_error_figures #(
 
   always_ff @(posedge clk) begin
     if (at_phase(WEIGHT_PHASE)) begin
-      w_gp_q <= sat_weight((WW + 2)'(r0_q) <<< 1);
+      w_gp_q <= sat_weight(NET_W'(r0_q) <<< 1);
       w_g1_q <= TWO ? '0 : WW'(r1_q);
       w_gd_q <= WW'(rd_q);
-      w_s1_q <= sat_weight((WW + 2)'(r0_q) - (WW + 2)'(r2));
-      w_sd_q <= TWO ? '0 : sat_weight((WW + 2)'(rn_q) - (WW + 2)'(rw_q));
-      w_bp_q <= sat_weight((WW + 2)'(r1_q) <<< 2);
-      w_b1_q <= TWO ? '0 : sat_weight((WW + 2)'(r0_q) + (WW + 2)'(r2));
-      w_bd_q <= sat_weight((WW + 2)'(rn_q) + (WW + 2)'(rw_q));
+      w_s1_q <= sat_weight(NET_W'(r0_q) - NET_W'(r2));
+      w_sd_q <= TWO ? '0 : sat_weight(NET_W'(rn_q) - NET_W'(rw_q));
+      w_bp_q <= sat_weight(NET_W'(r1_q) <<< 2);
+      w_b1_q <= TWO ? '0 : sat_weight(NET_W'(r0_q) + NET_W'(r2));
+      w_bd_q <= sat_weight(NET_W'(rn_q) + NET_W'(rw_q));
     end
   end
 
@@ -202,9 +211,6 @@ module chg_error_figures #(
   assign r1   = r1_q;
   assign w_s1 = w_s1_q;
   assign w_sd = w_sd_q;
-  assign w_bp = w_bp_q;
-  assign w_b1 = w_b1_q;
-  assign w_bd = w_bd_q;
 
   // ==========================================================================
   // Shared multiplier
@@ -254,6 +260,8 @@ module chg_error_figures #(
       TAG_W'(FAR_GG):    begin issue_a = FACTOR_W'(w_gd_q); issue_b = FACTOR_W'(w_gd_q); end
       TAG_W'(FAR_GB):    begin issue_a = FACTOR_W'(w_gd_q); issue_b = FACTOR_W'(w_bd_q); end
       TAG_W'(FAR_BB):    begin issue_a = FACTOR_W'(w_bd_q); issue_b = FACTOR_W'(w_bd_q); end
+      TAG_W'(NET_PAIR):  begin issue_a = FACTOR_W'(w_gp_q); issue_b = FACTOR_W'(w_b1_q); end
+      TAG_W'(NET_FAR):   begin issue_a = FACTOR_W'(w_gp_q); issue_b = FACTOR_W'(w_bd_q); end
       TAG_W'(ONE_SB):    begin issue_a = FACTOR_W'(w_s1_q); issue_b = FACTOR_W'(w_b1_q); end
       TAG_W'(FAR_SB):    begin issue_a = FACTOR_W'(w_sd_q); issue_b = FACTOR_W'(w_bd_q); end
       TAG_W'(S_GAIN):    begin issue_a = FACTOR_W'(r0_q);   issue_b = FACTOR_W'(w_s1_q); end
@@ -372,6 +380,30 @@ module chg_error_figures #(
       h_gb_q <= own_entry(slot_q[P_GB], slot_q[ONE_GB], slot_q[FAR_GB]);
     end
   end
+
+  // ==========================================================================
+  // B weights net of G
+  // ==========================================================================
+
+  net_t    net_power_q;
+  weight_t b_power_q;
+  weight_t b_pair_q;
+  weight_t b_far_q;
+
+  always_ff @(posedge clk) begin
+    if (at_phase(NET_PHASE - 1)) begin
+      net_power_q <= NET_W'(slot_q[P_GB]) - NET_W'(h_gb_q);
+    end
+    if (at_phase(NET_PHASE)) begin
+      b_power_q <= sat_weight(net_power_q >>> 2);
+      b_pair_q  <= sat_weight(NET_W'(slot_q[NET_PAIR]) >>> 2);
+      b_far_q   <= sat_weight(NET_W'(slot_q[NET_FAR]) >>> 2);
+    end
+  end
+
+  assign b_power = b_power_q;
+  assign b_pair  = b_pair_q;
+  assign b_far   = b_far_q;
 
   // ==========================================================================
   // Row sum of B
@@ -594,7 +626,8 @@ module chg_error_figures #(
   assign check_off = !rst_n;
 
   if (ROW_PHASE + 4 >= LAST_PHASE || GAIN_PHASE >= LAST_PHASE || S_ROW_PHASE >= LAST_PHASE
-      || SPAN_PHASE >= FIRST_ISSUE + S_ROW || FIRST_ISSUE + FIRST_PRODUCTS > DET_ISSUE)
+      || SPAN_PHASE >= FIRST_ISSUE + S_ROW || FIRST_ISSUE + FIRST_PRODUCTS > DET_ISSUE
+      || NET_PHASE - 1 <= ENTRY_PHASE || NET_PAIR > NET_FAR)
   begin : g_schedule_check
     $error("chg_error_figures: a figure is late for the verdict");
   end
@@ -645,6 +678,28 @@ module chg_error_figures #(
       |-> det_slot_q[S_ROW-WEIGHT_PRODUCTS] >= 0
       && det_slot_q[S_ROW-WEIGHT_PRODUCTS] < (DW'(1) <<< (HW - S_ROW_SCALE)))
   else $error("chg_error_figures: S row bound out of its width");
+
+  // the net B weights against the specification's form in wide arithmetic
+  localparam int NET_CHECK_W = DW + 4;
+
+  function automatic logic signed [NET_CHECK_W-1:0] net_of(logic signed [NET_CHECK_W-1:0] value);
+    logic signed [NET_CHECK_W-1:0] bound;
+    logic signed [NET_CHECK_W-1:0] quarter;
+    bound   = (NET_CHECK_W'(1) <<< (WW - 1)) - 1'b1;
+    quarter = value >>> 2;
+    return (quarter > bound) ? bound : (quarter < -bound) ? -bound : quarter;
+  endfunction
+
+  logic check_net;
+
+  assign check_net = at_phase(NET_PHASE + 1);
+
+  a_net_weights :
+  assert property (@(posedge clk) disable iff (check_off) check_net
+      |-> NET_CHECK_W'(b_power_q) == net_of(NET_CHECK_W'(slot_q[P_GB]) - NET_CHECK_W'(h_gb_q))
+      && NET_CHECK_W'(b_pair_q) == net_of(NET_CHECK_W'(slot_q[NET_PAIR]))
+      && NET_CHECK_W'(b_far_q) == net_of(NET_CHECK_W'(slot_q[NET_FAR])))
+  else $error("chg_error_figures: net B weights out of their form");
 
   a_shift_range :
   assert property (@(posedge clk) disable iff (check_off) done_q |-> shift_b >= -STEP_SHIFT_W'(

@@ -12,9 +12,9 @@ module chg_error_pass2 #(
   input  logic signed [  chg_pkg::err_w(CFG)-1:0] r1,
   input  logic signed [    chg_pkg::err_w(CFG):0] w_s1,
   input  logic signed [    chg_pkg::err_w(CFG):0] w_sd,
-  input  logic signed [    chg_pkg::err_w(CFG):0] w_bp,
-  input  logic signed [    chg_pkg::err_w(CFG):0] w_b1,
-  input  logic signed [    chg_pkg::err_w(CFG):0] w_bd,
+  input  logic signed [    chg_pkg::err_w(CFG):0] b_power,
+  input  logic signed [    chg_pkg::err_w(CFG):0] b_pair,
+  input  logic signed [    chg_pkg::err_w(CFG):0] b_far,
   // one lane's normalized values
   input  logic                                   in_valid,
   input  logic signed [  chg_pkg::err_w(CFG)-1:0] s,
@@ -78,11 +78,11 @@ module chg_error_pass2 #(
   assign operand[MULT_SKEW]     = s;
   assign weight[MULT_NEIGHBOR]  = WW'(r1);
   assign operand[MULT_NEIGHBOR] = h;
-  assign weight[MULT_POWER]     = w_bp;
+  assign weight[MULT_POWER]     = b_power;
   assign operand[MULT_POWER]    = e_g;
-  assign weight[MULT_PAIR]      = w_b1;
+  assign weight[MULT_PAIR]      = b_pair;
   assign operand[MULT_PAIR]     = u;
-  assign weight[MULT_FAR]       = w_bd;
+  assign weight[MULT_FAR]       = b_far;
   assign operand[MULT_FAR]      = v;
   assign weight[MULT_T]         = w_s1;
   assign operand[MULT_T]        = t_q;
@@ -310,6 +310,13 @@ module chg_error_pass2 #(
       grad_check_q[stage] <= grad_check_q[stage-1];
     end
   end
+
+  // The net B weights are formed late in pass 1, and must be settled by the
+  // first lane's multiply and held through the last.
+  a_b_weights_held :
+  assert property (@(posedge clk) disable iff (check_off) in_valid
+      |-> $stable(b_power) && $stable(b_pair) && $stable(b_far))
+  else $error("chg_error_pass2: B weights changed during pass 2");
 
   a_t_value :
   assert property (@(posedge clk) disable iff (check_off) valid_q[SKEW_LATENCY]
