@@ -491,19 +491,24 @@ Cycle      Step
 =========  ===============================================================
 1          gradient weights
 2          a_S
-2 to 14    eleven weight products, s_gain and a_S * a_S issued, one a cycle
+2 to 10    the c_P, c_1 and c_d products of G and B issued, one a cycle
+11 to 12   prod(w_P(G), w_1(B)) and prod(w_P(G), w_d(B)) issued
+13 to 16   c_1(S, B), c_d(S, B), s_gain and a_S * a_S issued
 17         own-lane entries h_G, h_B and h_GB
-18         B sensitivity test
+18         B sensitivity test, c_P(G, B) - h_GB
 18 to 20   the three prod_DW products of the det test issued
-19 to 23   row sum h'(B) and r_B
-20         s_gain test
-21         r_S
+19         b_P, b_1 and b_d
+21 to 25   row sum h'(B) and r_B
+22         s_gain test
+23         r_S
 27 to 28   det test in two halves, freeze flags
 29         verdict formed from the flags and the qualifier
 =========  ===============================================================
 
-The verdict is registered in the next cycle, T+46+LANES. The multiplier is
-idle in cycles 15 to 17, so s_row added no cycle to the sequence.
+The verdict is registered in the next cycle, T+46+LANES. Pass 2 first
+multiplies by b_P, b_1 and b_d in cycle 21, which leaves one cycle of
+margin, and they are held until the next block. The multiplier is idle only in cycle
+17, so s_row, b_1 and b_d added no cycle to the sequence.
 
 5.3.6 B weights net of G
 ^^^^^^^^^^^^^^^^^^^^^^^^
