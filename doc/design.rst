@@ -529,11 +529,17 @@ below 2, and shifting out 2 bits:
 
 c_P(G, B) and h_GB are those of sections 5.3.2 and 5.3.3, and b_P, b_1 and
 b_d are WW bits. To first order the net error reads no gain error of lane
-m, which is left to G alone (the other lanes' gains still reach it through
-the lane averages). It is zero exactly where the plain gradient is zero once e_g is, so the point
-that G and B settle at is unchanged. Its scale is c/2, between 1/2 and 1 of
-the plain gradient, and r_B of section 5.3.4 is kept from h'(B), which bounds
-the plain gradient's loop gain.
+m, which is left to G alone. The gains of the neighbouring lanes still
+reach it through the pair and far terms, at c/2 times c_1(G, B) and
+c_d(G, B) per neighbour. Where e_g is zero the net error is c/2 times the
+plain gradient, so the point that G and B settle at is unchanged, and r_B
+of section 5.3.4 is kept from h'(B). Away from that point the net error
+descends only with G following it. With G held, the loop gain of B alone is
+negative for some inputs (-0.035 to -0.015 on noise over 0.02 to 0.08 at
+four lanes in lag-2 blocks), while the joint loop of G and B keeps the
+stability of the plain gradient. At two lanes b_1 is zero and b_P is
+-c_d(G, B), so G's error reaches e_b at full weight, and on wideband noise
+the sign of e_b follows G's start-up error more than B's own (section 10).
 
 
 5.4 Qualifier
@@ -755,7 +761,10 @@ few percent of its error per block.
 
 In magnitude mode the loop gain of S and B is at most 2^-q' for every lane
 pattern of the field with the other fields held (section 5.3.4), and that
-of G is at most 2^-q' as well, because r_G = 5 covers the 16 c of e_g.
+of G is at most 2^-q' as well, because r_G = 5 covers the 16 c of e_g. The
+joint loop of G and B can exceed that bound. Its largest gain at q' = 0 is
+1.146 on noise over 0 to 0.05 at sixteen lanes with c near 2 (1.587 with the
+plain B gradient), so that loop overshoots there but stays stable.
 Because q is first brought within the bounds of the mode, a change of
 MAGNITUDE or of the gear settings takes effect at the next update of each
 field.

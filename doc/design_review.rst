@@ -18,8 +18,9 @@ the magnitude-mode shift and the common-mode hold (S5, S6 and the A rows) and
 the far statistic with its second bandwidth estimate (B1 to B6 found while it
 was designed, B7 to B9 by its review). The review of the revised bandwidth
 estimate, which drives every field by the gradient of the lane-to-lane error,
-found G1 to G7, and the review of the forms that took it found H1 to H7,
-each worked on the C model and the gate. Every finding, its fix and the test or
+found G1 to G7, the review of the forms that took it found H1 to H7, and
+the review of the B weights net of G found J1 to J4, each worked on the C
+model and the gate. Every finding, its fix and the test or
 run that covers it are listed below. The severity is high where the fault
 corrupts data or stops calibration, and medium where it degrades a figure or
 needs an unusual sequence.
@@ -453,3 +454,48 @@ needs an unusual sequence.
      - Sections 9 and 10 were rewritten with the figures of the revised
        forms.
      - ``make gate``, ``make targets``.
+   * - J1
+     - With B driven net of G's error (section 5.3.6), at two lanes b_P is
+       -c_d(G, B), so G's start-up error reaches e_b at full weight. On
+       noise over 0 to 0.373 fs at two lanes, lane 0's e_b had a mean of
+       3409 against a spread of 72587 over the acquisition blocks and
+       followed e_g with a correlation of -0.81, B stepped the wrong way in
+       block 2 and ended at +208 LSB against its optimum of -1753, and G
+       took its share. The spur ended 6.67 dB above the optimum (0.74 dB
+       with the plain gradient).
+     - high
+     - None yet. A partial removal of G's share, the net error in tracking
+       only, or the plain b_P at two lanes were proposed and not tried.
+       Listed in the design specification, section 10.
+     - ``make gate`` case flat373-2 in sign and magnitude mode (fails,
+       listed), with the gainstep cases, which the plain gradient fails.
+   * - J2
+     - With G held, the net B error pushes B away from its optimum on some
+       inputs. B's own loop gain is -0.025 to -0.017 on noise 0 to 0.115 fs
+       and -0.035 to -0.015 on 0.02 to 0.08 fs at four lanes in lag-2
+       blocks, and down to -0.203 on 0 to 0.05 fs in lag-3 blocks at c near
+       2. The joint loop of G and B keeps the stability of the plain
+       gradient, so B converges only while G keeps up. Noise 0 to 0.115 fs
+       at eight lanes ended 1.07 dB above the optimum (0.82 dB with the
+       plain gradient).
+     - medium
+     - The specification states that the net error descends only with G
+       following it (section 5.3.6). A cap of B's step by G's, or r_B from
+       the joint gain, was not tried.
+     - ``make gate`` cases flat115-8 and flat115-16.
+   * - J3
+     - The joint loop of G and B exceeds the bound of 2^-q' in magnitude
+       mode: its largest gain at q' = 0 is 1.146 on noise 0 to 0.05 fs at
+       sixteen lanes with c near 2 (1.587 with the plain gradient). It
+       overshoots and stays stable.
+     - low
+     - The claim of section 6.2 is corrected to name the joint loop and
+       its figure.
+     - ``make gate GATE_OPTIONS=--magnitude``, level-c1.95 and low-16.
+   * - J4
+     - Section 5.3.6 said the other lanes' gains reach the net B error
+       through the lane averages. They reach it through the pair and far
+       terms, at c/2 times c_1(G, B) and c_d(G, B) per neighbour.
+     - low
+     - Text corrected.
+     - None (text).
