@@ -504,6 +504,12 @@ module chg_error_tb #(
 
     next_qual  = directed ? QUAL_RESET : random_qual();
 
+    // The reset S threshold freezes S only on inputs so slow that the
+    // degenerate test freezes the block as well, so the low band of case 12
+    // takes a threshold of 2^-2 and freezes S in a block that qualifies.
+    if (index == 12)
+      next_qual.s_sens_shift = 5'd2;
+
     // Raw mean spread at the coherent limit and one below, K left out. The
     // long blocks stand clear of the noise of the mean sums, and on the short
     // ones that noise can hold the test off.
@@ -557,6 +563,8 @@ module chg_error_tb #(
                                    int'(next_qual.s_sens_shift),
                                    expect_e_k, expect_e_g, expect_e_s, expect_e_b, expect_shift,
                                    expect_metric);
+    if (index == 12)
+      compare("S frozen in a qualified low band", expect_verdict[6] && expect_verdict[8], 1);
     if (spread_case && !short_case && index % 2 == 0)
       compare("coherent reason at the spread limit", expect_verdict[REASON_COHERENT], 1);
   endfunction
