@@ -13,7 +13,9 @@ or a wall-clock time-out is not a kill.
 draw: picks lines with shuf, half in control logic, and one operator from the
 fixed list for each, and appends rows to the table. Rows are never rewritten,
 and a row leaves only when it does not build or its line is gone.
-run: applies each enabled row to a copy and runs its test.
+run: applies each enabled row to a copy and runs its test. A survivor whose
+waiver reads "equivalent" is then checked with eqy, the module holding the
+line against its mutated copy at one build, and only a PASS makes it proved.
 """
 
 import argparse
@@ -52,6 +54,35 @@ FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test"
 
 # at most two rows of the table may be waived
 MAX_WAIVERS = 2
+
+# equivalence proof of a survivor
+PREPARE = """\
+read_slang -D CHG_BUILD={cfg} -f {filelist} --top {top} --keep-hierarchy
+hierarchy -top {instance}
+rename -top {module}
+prep -top {module}
+memory_map
+opt_clean
+rename -hide w:* t:$*dff* %co:+[Q] w:* %i %d
+write_rtlil {output}
+"""
+
+PROOF = """\
+[gold]
+read_rtlil {gold}
+{blackbox}
+
+[gate]
+read_rtlil {gate}
+{blackbox}
+
+[collect *]
+group *
+
+[strategy sat]
+use sat
+depth 4
+"""
 
 
 def unit_of(path):
@@ -189,6 +220,99 @@ def locate(lines, row):
     return min(matches, key=lambda number: abs(number - index))
 
 
+def cfg_of(build):
+    return "CFG_DEFAULT" if build == "default" else "CFG_" + build.upper()
+
+
+def module_at(lines, index):
+    names = [re.match(r"\s*module\s+(\w+)", line) for line in lines[:index + 1]]
+    return [name.group(1) for name in names if name][-1]
+
+
+def rtlil_modules(path):
+    # module texts without their source locations, which differ between copies
+    modules = {}
+    name = None
+    with open(path) as handle:
+        for line in handle:
+            if line.startswith("module "):
+                name = line.split()[1]
+                modules[name] = []
+            elif name and "attribute \\src" not in line:
+                modules[name].append(line)
+            if line.startswith("end"):
+                name = None
+    return modules
+
+
+def yosys_run(script, log):
+    with open(log + ".ys", "w") as handle:
+        handle.write(script)
+    result = subprocess.run(["yosys", "-q", "-l", log, log + ".ys"], capture_output=True, text=True)
+    return result.returncode == 0
+
+
+def prove(module, work, args):
+    # The gold side reads rtl/ as it is and the gate side the mutated copy.
+    # Names are kept only on ports and register outputs, so eqy cuts the
+    # design at registers and never between the mutated line and its uses.
+    proof = os.path.join(work, "proof")
+    shutil.rmtree(proof, ignore_errors=True)
+    os.makedirs(proof)
+    lists = {}
+    for side, root in (("gold", os.path.abspath(".")), ("gate", work)):
+        lists[side] = os.path.join(proof, side + ".f")
+        with open(lists[side], "w") as handle:
+            for word in flatten(args.rtl_list):
+                if word.startswith("+incdir+"):
+                    word = "+incdir+" + os.path.join(root, word[len("+incdir+"):])
+                else:
+                    word = os.path.join(root, word)
+                handle.write(word + "\n")
+    cfg = cfg_of(args.proof_build)
+
+    listing = os.path.join(proof, "modules.txt")
+    script = f"read_slang -D CHG_BUILD={cfg} -f {lists['gold']} --top {args.rtl_top} --keep-hierarchy\n" \
+             f"tee -q -o {listing} ls\n"
+    if not yosys_run(script, os.path.join(proof, "list.log")):
+        return "not proved: the design does not read"
+    with open(listing) as handle:
+        instances = [word for word in handle.read().split() if word == module or word.startswith(module + "$")]
+    if not instances:
+        return f"not proved: no instance of {module}"
+
+    for number, instance in enumerate(instances):
+        designs = {}
+        for side in ("gold", "gate"):
+            designs[side] = os.path.join(proof, f"{side}_{number}.il")
+            script = PREPARE.format(cfg=cfg, filelist=lists[side], top=args.rtl_top, instance="\\" + instance,
+                                    module=module, output=designs[side])
+            if not yosys_run(script, os.path.join(proof, f"{side}_{number}.log")):
+                return f"not proved: {side} side of {instance} does not read"
+
+        # submodules identical on both sides stay matched black boxes
+        gold_modules = rtlil_modules(designs["gold"])
+        gate_modules = rtlil_modules(designs["gate"])
+        same = [name for name in gold_modules if name != "\\" + module and gate_modules.get(name) == gold_modules[name]]
+        blackbox = "".join("blackbox " + re.sub(r"([][$*?\\])", r"\\\1", name[1:]) + "\n" for name in same)
+
+        job = os.path.join(proof, f"job_{number}.eqy")
+        with open(job, "w") as handle:
+            handle.write(PROOF.format(gold=designs["gold"], gate=designs["gate"], blackbox=blackbox))
+        folder = os.path.join(proof, f"eqy_{number}")
+        try:
+            result = subprocess.run(["eqy", "-f", "-j", "1", "-d", folder, job], capture_output=True, text=True,
+                                    timeout=args.proof_timeout)
+        except subprocess.TimeoutExpired:
+            return f"not proved: time-out on {instance}"
+        with open(os.path.join(proof, f"eqy_{number}.txt"), "w") as handle:
+            handle.write(result.stdout + result.stderr)
+        if result.returncode != 0 or not os.path.exists(os.path.join(folder, "PASS")):
+            status = re.findall(r"DONE \((\w+)", result.stdout)
+            return f"not proved: {status[-1] if status else 'error'} on {instance}"
+    return "proved equivalent"
+
+
 def run_row(row, args):
     work = os.path.abspath(os.path.join(args.out, row["id"]))
     shutil.rmtree(work, ignore_errors=True)
@@ -215,7 +339,7 @@ def run_row(row, args):
                 word = os.path.join(work, word)
             handle.write(word + "\n")
     seed = zlib.crc32(seed_name.encode()) & 0x7FFFFFFF
-    cfg = "CFG_DEFAULT" if build == "default" else "CFG_" + build.upper()
+    cfg = cfg_of(build)
     command = args.command.format(filelist=filelist, top=top, cfg=cfg, seed=seed, seed_name=seed_name,
                                   test=test, plusargs=" ".join(plusargs))
     try:
@@ -234,7 +358,9 @@ def run_row(row, args):
     verdicts = re.findall(r"^(PASS|FAIL)", output, re.M)
     if "FAIL" in verdicts or (code != 0 and re.search(r"ERROR|\$error|watchdog|[Aa]ssertion", output)):
         return row, "killed", output
-    return row, "survived", output
+    if row["waiver"].startswith("equivalent"):
+        return row, "survived", prove(module_at(lines, index), work, args)
+    return row, "survived", ""
 
 
 def run(args):
@@ -252,16 +378,22 @@ def run(args):
         results = list(pool.map(lambda row: run_row(row, args), selected))
     waived = {row["id"] for row in rows if row.get("waiver")}
     killed = 0
+    proved = 0
     failed = []
-    for row, state, _ in results:
+    for row, state, proof in results:
         print(f"{row['id']} {row['unit']:8s} {state:12s} {row['operator']:12s} {row['test']}")
         if state == "killed":
             killed += 1
+        elif proof == "proved equivalent":
+            print(f"{row['id']} proved equivalent")
+            waived.discard(row["id"])
+            proved += 1
         elif row["id"] in waived:
-            print(f"{row['id']} waived: {row['waiver']}")
+            print(f"{row['id']} waived{', ' + proof if proof else ''}: {row['waiver']}")
         else:
             failed.append(row["id"])
-    print(f"mutants: {killed} of {len(results)} killed, {len(failed)} not killed and not waived")
+    print(f"mutants: {killed} of {len(results)} killed, {proved} proved equivalent, {len(waived)} waived, "
+          f"{len(failed)} not killed and not waived")
     if len(waived) > MAX_WAIVERS:
         print(f"mutants: {len(waived)} rows waived, more than the limit of {MAX_WAIVERS}")
     sys.exit(1 if failed or not results or len(waived) > MAX_WAIVERS else 0)
@@ -284,6 +416,10 @@ def main():
     run_parser.add_argument("--timeout", type=int, default=600)
     run_parser.add_argument("--jobs", type=int, default=1)
     run_parser.add_argument("--command", required=True)
+    run_parser.add_argument("--rtl-list", default="rtl/chg_tiadc.f")
+    run_parser.add_argument("--rtl-top", default="chg_tiadc")
+    run_parser.add_argument("--proof-build", default="default")
+    run_parser.add_argument("--proof-timeout", type=int, default=300)
     args = parser.parse_args()
     if args.action == "draw":
         args.tests = dict(item.split("=", 1) for item in args.test)
