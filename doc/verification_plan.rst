@@ -44,9 +44,15 @@ statistics accumulators are proved with SymbiYosys (section 5). Mutants are one-
 ``dv/mutants/table.csv``. Each is applied to a copy of the RTL and run against
 a named test, and it counts as killed only when the simulator reports an
 error (a check, an assertion or the watchdog). Later draws only add rows, and
-a row leaves the table only when it does not build or its line is gone. At
-most two rows may be waived, each with its reason. Line and branch coverage of
-``rtl/`` is collected with Verilator over the runs of ``verilator.list``, top
+a row leaves the table only when it does not build or its line is gone. A
+survivor whose waiver reads "equivalent" is checked with eqy in the same run.
+The module that holds the line is read at the default build, once from
+``rtl/`` and once from the mutated copy, with every submodule that is the same
+on both sides kept as a matched black box. The row counts as proved
+equivalent only when eqy ends with PASS, and a failure, an undecided result, a
+crash or a time-out of 300 s leaves it waived. At most two rows that are
+neither killed nor proved may be waived, each with its reason. Line and branch
+coverage of ``rtl/`` is collected with Verilator over the runs of ``verilator.list``, top
 and unit benches on two builds. The target is 90% line and 90% branch
 coverage and every cover point of section 4 hit. Points inside assertion code
 and the other exclusions of ``dv/tests/coverage_exclusions.list`` are left
@@ -73,8 +79,8 @@ top tests        ``make top-test``        yes  ``regress.list``, 203 runs on six
                                                179 pass and 24 known failures
 Verilator tests  ``make verilator-test``  yes  ``verilator.list``, 15 top and 4 unit runs
 elaboration      ``make elab``            yes  synthesis elaboration check, six builds
-mutants          ``make mutants``         yes  35 rows, 31 killed, four waived as
-                                               equivalent against a limit of two (fails)
+mutants          ``make mutants``         yes  35 rows, four proved equivalent, kills
+                                               not valid on the current tests (fails)
 formal           ``make formal``          yes  three proofs, seven tasks (section 5)
 algorithm gate   ``make gate``            no   results in design specification section 9.2
 misadjustment    ``make misadjust``       no   results in design specification section 9.1
@@ -99,16 +105,14 @@ the revised bandwidth estimate. ``known_failures.list`` also names eight
 runs of ``long.list`` of the same tests. The ``tracking_long`` runs pass on every
 build, the two long runs of 2^25 words in tracking included.
 
-The last ``make mutants`` ran the 35 rows of the table, 18 of them in control
-logic, and killed 31. Nine rows left the table because their lines are gone:
-M09, M14, M18, M19, M22 and M32 (the step rule, rewritten in
-``chg_adapt_step.sv`` without D) and M24, M25 and M27 (the pass 1 steps and
-the cross sums that the error former no longer has). Twelve rows were drawn in
-their place, M33 to M40 over the engine and error former files (seed kestrel)
-and two each over ``chg_error_figures.sv`` (seed merlin) and
-``chg_error_pass2.sv`` (seed hobby). The four survivors are equivalent to the
-RTL and are waived, as listed below. That is two more than the rule allows, so
-``make mutants`` fails until the limit is settled.
+The table holds 35 rows, 18 of them in control logic. Nine rows left it
+because their lines are gone: M09, M14, M18, M19, M22 and M32 (the step rule,
+rewritten in ``chg_adapt_step.sv`` without D) and M24, M25 and M27 (the pass 1
+steps and the cross sums that the error former no longer has). Twelve rows were
+drawn in their place, M33 to M40 over the engine and error former files (seed
+kestrel) and two each over ``chg_error_figures.sv`` (seed merlin) and
+``chg_error_pass2.sv`` (seed hobby). An earlier run on the previous tests
+killed 31 rows and left the four below, which are equivalent to the RTL.
 
 =====  ===================  =========================================================
 Row    File                 Reason no test can kill it
@@ -121,6 +125,17 @@ M38    chg_error.sv         as M37, for the power sum
 M43    chg_error_pass2.sv   a floor of exactly E_LIMIT is positive, takes no
                             round-up and saturates to E_LIMIT in both forms
 =====  ===================  =========================================================
+
+The last ``make mutants`` proved M37, M38 and M43 equivalent, in 20 s, 21 s
+and 1 s of eqy. The same proof step run on its own proved M10 equivalent in
+95 s, on a loaded machine. Most kills of that run are not valid, because the
+unmutated RTL fails three of the five catching runs too. Both unit benches
+stop with a fault in the C model, and ``random`` (seed hawk) reports register
+read errors from cycle 27992. Only the five rows killed by ``commit_edges`` and
+``r13_clamp``, which pass on the RTL, are valid kills (M04, M11, M12, M13 and
+M17). The run counts 15 rows killed, M10 among them, and 17 survivors on the
+unit benches that are neither proved nor waived, so ``make mutants`` fails
+until the tests pass on the RTL again.
 
 Case k of ``make targets`` has bandwidth mismatch alone, drawn within +-3% of
 the 0.5 fs front-end corner, on noise from 0 to 0.45 of the full rate at
