@@ -79,9 +79,10 @@ read_rtlil {gate}
 [collect *]
 group *
 
-[strategy sat]
-use sat
+[strategy sby]
+use sby
 depth 4
+engine smtbmc yices
 """
 
 
