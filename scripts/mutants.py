@@ -24,6 +24,7 @@ import csv
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import zlib
@@ -301,15 +302,20 @@ def prove(module, work, args):
         with open(job, "w") as handle:
             handle.write(PROOF.format(gold=designs["gold"], gate=designs["gate"], blackbox=blackbox))
         folder = os.path.join(proof, f"eqy_{number}")
+        # eqy leaves its solvers running when it is stopped, so a time-out
+        # ends the whole process group
+        process = subprocess.Popen(["eqy", "-f", "-j", "1", "-d", folder, job], stdout=subprocess.PIPE,
+                                   stderr=subprocess.STDOUT, text=True, start_new_session=True)
         try:
-            result = subprocess.run(["eqy", "-f", "-j", "1", "-d", folder, job], capture_output=True, text=True,
-                                    timeout=args.proof_timeout)
+            output = process.communicate(timeout=args.proof_timeout)[0]
         except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.communicate()
             return f"not proved: time-out on {instance}"
         with open(os.path.join(proof, f"eqy_{number}.txt"), "w") as handle:
-            handle.write(result.stdout + result.stderr)
-        if result.returncode != 0 or not os.path.exists(os.path.join(folder, "PASS")):
-            status = re.findall(r"DONE \((\w+)", result.stdout)
+            handle.write(output)
+        if process.returncode != 0 or not os.path.exists(os.path.join(folder, "PASS")):
+            status = re.findall(r"DONE \((\w+)", output)
             return f"not proved: {status[-1] if status else 'error'} on {instance}"
     return "proved equivalent"
 
