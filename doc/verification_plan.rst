@@ -79,8 +79,9 @@ top tests        ``make top-test``        yes  ``regress.list``, 203 runs on six
                                                179 pass and 24 known failures
 Verilator tests  ``make verilator-test``  yes  ``verilator.list``, 15 top and 4 unit runs
 elaboration      ``make elab``            yes  synthesis elaboration check, six builds
-mutants          ``make mutants``         yes  35 rows, four proved equivalent, kills
-                                               not valid on the current tests (fails)
+mutants          ``make mutants``         yes  35 rows, three proved equivalent, one
+                                               waived, kills not valid on the current
+                                               tests (fails)
 formal           ``make formal``          yes  three proofs, seven tasks (section 5)
 algorithm gate   ``make gate``            no   results in design specification section 9.2
 misadjustment    ``make misadjust``       no   results in design specification section 9.1
@@ -112,7 +113,8 @@ steps and the cross sums that the error former no longer has). Twelve rows were
 drawn in their place, M33 to M40 over the engine and error former files (seed
 kestrel) and two each over ``chg_error_figures.sv`` (seed merlin) and
 ``chg_error_pass2.sv`` (seed hobby). An earlier run on the previous tests
-killed 31 rows and left the four below, which are equivalent to the RTL.
+killed 31 rows and left the four below, which are equivalent to the RTL by
+the reasons given.
 
 =====  ===================  =========================================================
 Row    File                 Reason no test can kill it
@@ -126,16 +128,20 @@ M43    chg_error_pass2.sv   a floor of exactly E_LIMIT is positive, takes no
                             round-up and saturates to E_LIMIT in both forms
 =====  ===================  =========================================================
 
-The last ``make mutants`` proved M37, M38 and M43 equivalent, in 20 s, 21 s
-and 1 s of eqy. The same proof step run on its own proved M10 equivalent in
-95 s, on a loaded machine. Most kills of that run are not valid, because the
-unmutated RTL fails three of the five catching runs too. Both unit benches
-stop with a fault in the C model, and ``random`` (seed hawk) reports register
-read errors from cycle 27992. Only the five rows killed by ``commit_edges`` and
-``r13_clamp``, which pass on the RTL, are valid kills (M04, M11, M12, M13 and
-M17). The run counts 15 rows killed, M10 among them, and 17 survivors on the
-unit benches that are neither proved nor waived, so ``make mutants`` fails
-until the tests pass on the RTL again.
+The last ``make mutants`` (1 min 58 s with ``JOBS=2``) proved M37, M38 and
+M43 equivalent, in 84 s, 83 s and 3 s of eqy with the SymbiYosys strategy.
+The same step fails on M44, which is not equivalent, in 2 s. Most kills of
+that run are not valid, because the unmutated RTL fails three of the five
+catching runs too. Both unit benches stop with a fault in the C model, and
+``random`` (seed hawk) reports register read errors from cycle 27992. Only the
+five rows killed by ``commit_edges`` and ``r13_clamp``, which pass on the RTL,
+are valid kills (M04, M11, M12, M13 and M17). The run counts 15 rows killed,
+M10 among them, so its proof did not run, and 17 survivors on the unit benches
+that are neither proved nor waived. ``make mutants`` fails until the tests
+pass on the RTL again. The same step, run on its own on the mutated copy of
+M10, did not decide the equivalence of ``chg_regs`` within 300 s, so M10
+stays waived as equivalent and counts against the limit once its test passes
+again.
 
 Case k of ``make targets`` has bandwidth mismatch alone, drawn within +-3% of
 the 0.5 fs front-end corner, on noise from 0 to 0.45 of the full rate at
