@@ -128,8 +128,8 @@ M43    chg_error_pass2.sv   a floor of exactly E_LIMIT is positive, takes no
                             round-up and saturates to E_LIMIT in both forms
 =====  ===================  =========================================================
 
-The last ``make mutants`` (1 min 58 s with ``JOBS=2``) proved M37, M38 and
-M43 equivalent, in 84 s, 83 s and 3 s of eqy with the SymbiYosys strategy.
+The last ``make mutants`` (2 min 11 s with ``JOBS=2``) proved M37, M38 and
+M43 equivalent, in 99 s, 99 s and 3 s of eqy with the SymbiYosys strategy.
 The same step fails on M44, which is not equivalent, in 2 s. Most kills of
 that run are not valid, because the unmutated RTL fails three of the five
 catching runs too. Both unit benches stop with a fault in the C model, and
