@@ -106,14 +106,14 @@ the revised bandwidth estimate. ``known_failures.list`` also names eight
 runs of ``long.list`` of the same tests. The ``tracking_long`` runs pass on every
 build, the two long runs of 2^25 words in tracking included.
 
-The table holds 35 rows, 18 of them in control logic. Nine rows left it
+The table holds 34 rows, 18 of them in control logic. Ten rows left it
 because their lines are gone: M09, M14, M18, M19, M22 and M32 (the step rule,
-rewritten in ``chg_adapt_step.sv`` without D) and M24, M25 and M27 (the pass 1
-steps and the cross sums that the error former no longer has). Twelve rows were
-drawn in their place, M33 to M40 over the engine and error former files (seed
-kestrel) and two each over ``chg_error_figures.sv`` (seed merlin) and
-``chg_error_pass2.sv`` (seed hobby). An earlier run on the previous tests
-killed 31 rows and left the four below, which are equivalent to the RTL by
+rewritten in ``chg_adapt_step.sv`` without D), M24, M25 and M27 (the pass 1
+steps and the cross sums that the error former no longer has) and M43 (the
+skew floor of the first form of e_s). Twelve rows were drawn in their place,
+M33 to M40 over the engine and error former files (seed kestrel) and two each
+over ``chg_error_figures.sv`` (seed merlin) and ``chg_error_pass2.sv`` (seed
+hobby). The rows below survive their tests and are equivalent to the RTL for
 the reasons given.
 
 =====  ===================  =========================================================
@@ -124,24 +124,17 @@ M10    chg_regs.sv          the clamp window masks the word to 0 to 7, so < 8 an
 M37    chg_error.sv         the sum is FRONT_W + LB bits and the cast keeps its bits
                             from LB up, which both shifts leave in place
 M38    chg_error.sv         as M37, for the power sum
-M43    chg_error_pass2.sv   a floor of exactly E_LIMIT is positive, takes no
-                            round-up and saturates to E_LIMIT in both forms
 =====  ===================  =========================================================
 
-The last ``make mutants`` (2 min 11 s with ``JOBS=2``) proved M37, M38 and
-M43 equivalent, in 99 s, 99 s and 3 s of eqy with the SymbiYosys strategy.
-The same step fails on M44, which is not equivalent, in 2 s. Most kills of
-that run are not valid, because the unmutated RTL fails three of the five
-catching runs too. Both unit benches stop with a fault in the C model, and
-``random`` (seed hawk) reports register read errors from cycle 27992. Only the
-five rows killed by ``commit_edges`` and ``r13_clamp``, which pass on the RTL,
-are valid kills (M04, M11, M12, M13 and M17). The run counts 15 rows killed,
-M10 among them, so its proof did not run, and 17 survivors on the unit benches
-that are neither proved nor waived. ``make mutants`` fails until the tests
-pass on the RTL again. The same step, run on its own on the mutated copy of
-M10, did not decide the equivalence of ``chg_regs`` within 300 s, so M10
-stays waived as equivalent and counts against the limit once its test passes
-again.
+For a survivor whose waiver begins with "equivalent", ``make mutants`` runs
+eqy with the SymbiYosys strategy on the module that holds the line, the
+original against the mutated copy at the default build, and only a PASS marks
+the row proved. The last run of the final design (``make mutants``, 2 min 2 s
+with ``JOBS=3``) killed 31 of the 34 rows, proved M37 and M38 equivalent
+(about 100 s of eqy each) and left M10 waived, one waiver against the limit
+of two. The proof of M10 on ``chg_regs`` did not end within 300 s when it was
+tried, so M10 is waived by its argument and no proof is run for it. The same
+proof step fails on M44, which is not equivalent, in 2 s.
 
 Case k of ``make targets`` has bandwidth mismatch alone, drawn within +-3% of
 the 0.5 fs front-end corner, on noise from 0 to 0.45 of the full rate at
