@@ -384,6 +384,9 @@ of S are set to zero there.
 
 Eleven weight products are formed one per cycle on one multiplier, and
 c(F', F) is c(F, F').
+The same multiplier forms the two net-B products prod(w_P(G), w_1(B)) and
+prod(w_P(G), w_d(B)) of section 5.3.6, so thirteen weight products are issued
+in all (section 5.3.5).
 
 .. code-block:: text
 
