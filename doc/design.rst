@@ -1298,35 +1298,48 @@ tone has settled once every window stays within 1 dB of the higher of the
 optimum and that median. The targets apply to the default build, and the
 other builds are held to them as goals.
 
-The cases are listed below. The magnitude-mode cases pass ``+magnitude=1``
-to the testbench's measure test, and count only when the test reports the
-mode in its log.
+The cases and their figures on the final design are listed below. The
+magnitude-mode cases pass ``+magnitude=1`` to the testbench's measure test,
+and count only when the test reports the mode in its log. The spur figures
+are in dBc and the excess is the residual spur against the optimum (target
+1.5 dB). The reduction applies to the noise over 0.02 to 0.08 at every
+level (cases a, d, e, g, i, n and p, target 20 dB). Settling is given in
+units of 2^20 words (M), so its target of 2^21 words is 2M.
 
-=====  =========  ==============================  =========  ================
-Case   Build      Input                           Mode       Figures
-=====  =========  ==============================  =========  ================
-a      default    noise 0.02-0.08                 sign       to be measured
-b      default    noise 0-0.05                    sign       to be measured
-c      default    tone at -1 dBFS                 sign       to be measured
-d      default    noise at -30 dBFS               sign       to be measured
-e      default    noise at -12.2 dBFS             sign       to be measured
-f      default    tone at -10 dBFS                sign       to be measured
-g      b16w14c20  noise 0.02-0.08                 sign       to be measured
-h      b16w14c20  tone at -1 dBFS                 sign       to be measured
-i      b2w8c14    noise 0.02-0.08                 sign       to be measured
-j      b2w8c14    tone at -1 dBFS                 sign       to be measured
-k      default    bandwidth alone, noise 0-0.45   sign       to be measured
-l      default    noise 0-0.373                   sign       to be measured
-m      default    tone at -1 dBFS                 magnitude  to be measured
-n      default    noise 0.02-0.08                 magnitude  to be measured
-o      b2w14c20   tone at -1 dBFS                 magnitude  to be measured
-p      b2w14c20   noise 0.02-0.08                 magnitude  to be measured
-=====  =========  ==============================  =========  ================
+=====  =========  =============================  =====  ===========================  =======  =========  =======  ================
+Case   Build      Input                          Mode   Spur before/after/optimum    Excess   Reduction  Settled  Targets
+=====  =========  =============================  =====  ===========================  =======  =========  =======  ================
+a      default    noise 0.02-0.08                sign   -25.14 / -56.46 / -57.42     +0.96    31.32      1.188    met
+b      default    noise 0-0.05                   sign   -25.17 / -56.20 / -56.41     +0.22    -          0.375    met
+c      default    tone at -1 dBFS                sign   -38.84 / -109.83 / -89.80    -20.03   -          0.438    met
+d      default    noise at -30 dBFS              sign   -11.18 / -42.17 / -42.48     +0.31    30.99      0.312    met
+e      default    noise at -12.2 dBFS            sign   -28.93 / -59.12 / -61.28     +2.16    30.19      1.312    residual missed
+f      default    tone at -10 dBFS               sign   -31.00 / -109.22 / -80.35    -28.87   -          0.375    met
+g      b16w14c20  noise 0.02-0.08                sign   -28.86 / -57.49 / -67.55     +10.06   28.62      1.438    residual missed
+h      b16w14c20  tone at -1 dBFS                sign   -40.46 / -119.18 / -109.25   -9.93    -          1.688    met
+i      b2w8c14    noise 0.02-0.08                sign   -27.64 / -30.99 / -30.51     -0.48    3.35       0.188    reduction missed
+j      b2w8c14    tone at -1 dBFS                sign   -42.35 / -50.47 / -49.93     -0.53    -          1.125    met
+k      default    bandwidth alone, noise 0-0.45  sign   -54.22 / -58.33 / -61.78     +3.45    -          2.312    both missed
+l      default    noise 0-0.373                  sign   -30.59 / -56.56 / -59.10     +2.54    -          0.812    residual missed
+m      default    tone at -1 dBFS                mag.   -38.84 / -121.15 / -89.80    -31.35   -          0.938    met
+n      default    noise 0.02-0.08                mag.   -25.14 / -56.21 / -57.42     +1.21    31.07      1.375    met
+o      b2w14c20   tone at -1 dBFS                mag.   -42.29 / -135.92 / -103.90   -32.02   -          0.438    met
+p      b2w14c20   noise 0.02-0.08                mag.   -27.76 / -75.59 / -76.19     +0.60    47.82      0.375    met
+=====  =========  =============================  =====  ===========================  =======  =========  =======  ================
 
-The figures of every case are the residual spur against the optimum (target
-1.5 dB), the settling point (target 2^21 words) and, for the noise over 0.02
-to 0.08, the reduction of the spur (target 20 dB). The RTL has not been
-measured on the forms of sections 5 and 6 yet.
+Of the 39 figures, 6 miss their targets: the residual of cases e, g, k and
+l, the reduction of case i and the settling of case k. Every magnitude-mode case meets the targets.
+
+On the former design (B driven from D) the same target measured cases a to
+k only. There the noise at -30 dBFS froze every block (+31.30 dB), the tone
+at -10 dBFS settled after 2.25M words, b16w14c20 ended +10.75 dB above the
+optimum on noise and +6.64 dB on the tone, b2w8c14 reduced the spur by
+5.2 dB and its tone settled after 2.31M words, and case k ended +2.82 dB
+above the optimum after 2.56M words. The final design meets cases d, f, h
+and j, which the former missed, and misses case e, which the former met at
++1.33 dB. Cases a and b end further above the optimum than before (+0.48
+and +0.12 dB then), still within the target, and case k ends 0.63 dB
+further above it while settling sooner.
 
 9.4 Evaluation of the two revisions
 -----------------------------------
