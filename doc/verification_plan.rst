@@ -68,9 +68,10 @@ Run              Command                  CI   Content
 ===============  =======================  ===  ============================================
 lint             ``make lint``            yes  Verilator -Wall and slang, six builds
 model self-test  ``make model-test``      yes  ``test_model.c``
-unit tests       ``make unit-test``       yes  ``unit.list``, two benches on three builds
+unit tests       ``make unit-test``       yes  ``unit.list``, seven runs of two benches on
+                                               four builds
 top tests        ``make top-test``        yes  ``regress.list``, 203 runs on six builds,
-                                               179 pass and 24 known failures
+                                               178 pass and 25 known failures
 Verilator tests  ``make verilator-test``  yes  ``verilator.list``, 15 top and 4 unit runs
 elaboration      ``make elab``            yes  synthesis elaboration check, six builds
 mutants          ``make mutants``         yes  35 rows, 31 killed, four waived as
@@ -82,20 +83,19 @@ RTL targets      ``make targets``         no   design specification section 9.3,
                                                bandwidth case below
 long tests       ``make long-test``       no   ``long.list``, 228 top runs
 synthesis        ``make synth``           no   default build and b16w14c20
-coverage         ``make coverage``        yes  98.1% of lines, 97.1% of branches, 50 of 50
-                                               cover points hit, two runs fail (section 4)
+coverage         ``make coverage``        yes  98.38% of lines, 97.13% of branches, 49 of
+                                               50 cover points hit (s_frozen missed, fails)
 layout           ``make pnr``             no   b2w8c14 laid out, routed-netlist
                                                equivalence, default build at gate level
 ===============  =======================  ===  ============================================
 
 The known failures of ``regress.list`` are six runs of ``bandwidth`` and
-four of ``g3_switch`` (B does not reach its least-squares value), eleven runs
+four of ``g3_switch`` (B does not reach its least-squares value), twelve runs
 of ``outlier`` (the other lanes' mean passes delta/LANES + 1 LSB on the way
 in, or the outlier does not close a quarter of its distance) and three
 ``loop`` runs of the 8-bit builds (G or S of some lanes against the sign of
-their mismatch). These are the results on the design with B driven from D,
-and the ``bandwidth``, ``g3_switch`` and ``outlier`` runs are the checks of
-the revised bandwidth estimate. ``known_failures.list`` also names eight
+their mismatch). These are the results on the final design, and the ``bandwidth``, ``g3_switch`` and ``outlier`` runs are the checks of
+the revised bandwidth estimate. ``known_failures.list`` also names nine
 runs of ``long.list`` of the same tests. The ``tracking_long`` runs pass on every
 build, the two long runs of 2^25 words in tracking included.
 
@@ -156,7 +156,8 @@ test_model    model  model only  lane filter rounding (ties to even) and saturat
                                  block timing, commit landing
 chg_error_tb  unit   default,    500 snapshots (zero, DC, alternating, full scale, tiny,     R1, R2,
                      b2w8c14,    huge, sparse, tones, noise) with random QUAL: verdict,      R11
-                     b16w14c20   reasons, b_freeze, d_negative, the errors of each lane,
+                     b4w14c20,   reasons, b_freeze, d_negative, the errors of each lane,
+                     b16w14c20
                                  busy and decide timing, reset in mid-sequence
 chg_adapt_tb  unit   default,    500 random blocks with random gears, clamps, REVERT_COUNT   R4,
                      b2w8c14,    and MAGNITUDE: shadow writes, decision, gear, armed, bad    R12, S2
