@@ -1089,8 +1089,7 @@ their difference. White noise fills the band and leaves no spur bins, so its
 excess (marked e) is that of the interleaving error, the power of the
 corrected lanes' deviation from their lane-average response relative to the
 signal. B is the rms distance of B from its least-squares value over the
-lanes, in LSB, after removing the lane mean. Frozen counts the qualified
-blocks (of 79) with S frozen, with B frozen and with the alternating B hold.
+lanes, in LSB, after removing the lane mean.
 
 Settling is taken on the spur of each block's active bank. For noise it is
 the bank's computed spur plus the output's quantization floor, and a case
@@ -1109,57 +1108,61 @@ mismatch must leave B within 64 * 2^(C-18) LSB rms of its least-squares
 value.
 
 The main list was run at two (b2w14c20), eight (default) and sixteen lanes
-(b16w14c20) in both modes, with the results below. low14 is noise over 0 to
-0.03 of the full rate on the 14-bit two-lane build.
+(b16w14c20) in both modes on the final design, with the results below. low14
+is noise over 0 to 0.03 of the full rate on the 14-bit two-lane build.
 
-================  =====  =======  ====  =======  ======  =========  ====  =======  ======
-Case              Lanes  Sign     B     Settled  Result  Magnitude  B     Settled  Result
-================  =====  =======  ====  =======  ======  =========  ====  =======  ======
-flat 0-0.373      8      +3.49    1012  0.83M    missed  +3.65      858   1.21M    missed
-flat 0-0.115      8      +0.82    783   0.36M    met     +0.63      702   1.21M    met
-flat 0-0.05       8      +0.38    704   0.28M    met     +0.29      704   0.31M    met
-flat 0.02-0.08    8      +1.06    702   0.82M    met     +0.69      702   1.21M    met
-flat 0.15-0.35    8      +3.55    1020  0.98M    missed  +2.12      730   1.27M    missed
-flat 0.40-0.48    8      +0.45    1554  0.52M    met     +0.09      1690  1.21M    met
-white             8      +5.79 e  918   0.02M    missed  +9.05 e    1523  0.02M    missed
-bw 0-0.28         8      +3.19    703   0.60M    missed  +2.01      698   1.27M    missed
-bw 0-0.45         8      +4.78    920   1.01M    missed  +2.42      805   1.02M    missed
-tone low          8      -15.70   0     1.21M    met     -28.84     0     0.88M    met
-tone high         8      -13.01   0     1.34M    met     -26.46     0     0.94M    met
-tone, noise       8      +2.91    731   1.02M    missed  +1.09      744   1.15M    met
-0.15-0.35, no bw  8      +2.49    446   0.91M    missed  +0.46      96    1.21M    missed
-flat 0-0.373      2      +0.74    67    1.02M    met     +4.99      1111  -        missed
-flat 0-0.115      2      +0.18    536   0.83M    met     +0.43      872   0.31M    met
-flat 0-0.05       2      +0.09    1743  1.09M    met     +0.10      1743  0.36M    met
-flat 0.02-0.08    2      +0.54    1737  0.90M    met     +0.57      1737  0.33M    met
-flat 0.15-0.35    2      +1.76    1767  1.77M    missed  +2.41      1767  1.15M    missed
-flat 0.40-0.48    2      +0.17    3089  0.30M    met     +0.21      3438  0.28M    met
-white             2      +4.43 e  994   0.02M    missed  +8.98 e    1272  0.02M    missed
-bw 0-0.28         2      +4.87    1992  1.21M    missed  +7.12      1857  1.59M    missed
-bw 0-0.45         2      +15.02   4112  0.87M    missed  +11.17     2492  -        missed
-tone low          2      -16.99   0     1.40M    met     -32.39     0     0.63M    met
-tone high         2      -13.08   0     1.40M    met     -19.88     0     1.34M    met
-tone, noise       2      +6.00    2393  0.30M    missed  +8.01      1855  -        missed
-low14             2      -0.35    1744  1.01M    met     -0.38      1744  1.90M    met
-flat 0-0.373      16     +8.38    5789  0.83M    missed  +8.46      6600  1.21M    missed
-flat 0-0.115      16     +10.54   5216  1.01M    missed  +7.92      4896  1.27M    missed
-flat 0-0.05       16     +8.25    4051  1.09M    missed  +2.90      4051  1.21M    missed
-flat 0.02-0.08    16     +11.17   4041  1.15M    missed  +7.71      4041  1.27M    missed
-flat 0.15-0.35    16     +6.95    5152  0.71M    missed  +6.47      4276  1.27M    missed
-flat 0.40-0.48    16     +2.04    8271  0.52M    missed  +0.91      9263  0.88M    met
-white             16     +5.81 e  5808  0.02M    missed  +5.71 e    5588  0.02M    missed
-bw 0-0.28         16     +12.90   4911  0.99M    missed  +11.39     4283  1.21M    missed
-bw 0-0.45         16     +6.50    4987  0.85M    missed  +5.87      5087  1.09M    missed
-tone low          16     -9.35    0     1.40M    met     +32.61     0     1.21M    missed
-tone high         16     -5.32    0     1.46M    met     +44.99     0     1.21M    missed
-tone, noise       16     +5.29    4445  0.39M    missed  +3.55      4307  1.15M    missed
-0.15-0.35, no bw  16     +5.64    1198  0.88M    missed  +4.90      996   1.27M    missed
-================  =====  =======  ====  =======  ======  =========  ====  =======  ======
+================  =====  =======  =====  =======  ======  =========  =  =======  ======
+Case              Lanes  Sign     B      Settled  Result  Magnitude  B  Settled  Result
+================  =====  =======  =====  =======  ======  =========  =  =======  ======
+flat 0-0.373      8      +2.79    676    0.83M    missed  not run    -  -        -
+flat 0-0.115      8      +1.07    584    0.33M    met     not run    -  -        -
+flat 0-0.05       8      +0.38    704    0.28M    met     not run    -  -        -
+flat 0.02-0.08    8      +1.06    702    0.82M    met     not run    -  -        -
+flat 0.15-0.35    8      +4.11    1106   0.98M    missed  not run    -  -        -
+flat 0.40-0.48    8      +0.58    1721   0.54M    met     not run    -  -        -
+white             8      +5.72 e  786    0.02M    missed  not run    -  -        -
+bw 0-0.28         8      +2.84    653    0.69M    missed  not run    -  -        -
+bw 0-0.45         8      +4.71    789    0.13M    missed  not run    -  -        -
+tone low          8      -15.70   0      1.21M    met     not run    -  -        -
+tone high         8      -13.01   0      1.34M    met     not run    -  -        -
+tone, noise       8      +2.55    646    1.09M    missed  not run    -  -        -
+0.15-0.35, no bw  8      +2.52    216    0.91M    missed  not run    -  -        -
+flat 0-0.373      2      +6.67    1961   1.21M    missed  not run    -  -        -
+flat 0-0.115      2      +0.93    1441   0.83M    met     not run    -  -        -
+flat 0-0.05       2      +0.09    1743   1.09M    met     not run    -  -        -
+flat 0.02-0.08    2      +0.54    1737   0.90M    met     not run    -  -        -
+flat 0.15-0.35    2      +1.76    1767   1.77M    missed  not run    -  -        -
+flat 0.40-0.48    2      +0.21    3452   0.30M    met     not run    -  -        -
+white             2      +8.31 e  2278   0.02M    missed  not run    -  -        -
+bw 0-0.28         2      +3.88    1431   1.34M    missed  not run    -  -        -
+bw 0-0.45         2      +2.44    1295   0.99M    missed  not run    -  -        -
+tone low          2      -16.99   0      1.40M    met     not run    -  -        -
+tone high         2      -13.08   0      1.40M    met     not run    -  -        -
+tone, noise       2      +3.46    2113   0.31M    missed  not run    -  -        -
+low14             2      -0.35    1744   1.01M    met     not run    -  -        -
+flat 0-0.373      16     +7.91    3760   0.79M    missed  not run    -  -        -
+flat 0-0.115      16     +10.63   4398   1.02M    missed  not run    -  -        -
+flat 0-0.05       16     +8.25    4051   1.09M    missed  not run    -  -        -
+flat 0.02-0.08    16     +11.17   4041   1.15M    missed  not run    -  -        -
+flat 0.15-0.35    16     +6.81    5903   0.82M    missed  not run    -  -        -
+flat 0.40-0.48    16     +2.50    10156  0.54M    missed  not run    -  -        -
+white             16     +5.10 e  4274   0.02M    missed  not run    -  -        -
+bw 0-0.28         16     +12.23   4094   0.99M    missed  not run    -  -        -
+bw 0-0.45         16     +5.71    3737   0.82M    missed  not run    -  -        -
+tone low          16     -9.35    0      1.40M    met     not run    -  -        -
+tone high         16     -5.32    0      1.46M    met     not run    -  -        -
+tone, noise       16     +5.06    4100   0.43M    missed  not run    -  -        -
+0.15-0.35, no bw  16     +5.61    1859   0.88M    missed  not run    -  -        -
+================  =====  =======  =====  =======  ======  =========  =  =======  ======
 
-The cases on which B is frozen at eight lanes (noise over 0 to 0.05 and
-0.02 to 0.08, the tones) and noise over 0 to 0.115 and 0.40 to 0.48 meet
-the targets in both modes, and the tones at sixteen lanes meet them in sign
-mode. The misses are listed with their reasons in section 10.
+In sign mode the cases on which B is frozen at eight lanes (noise over 0 to
+0.05 and 0.02 to 0.08, the tones) and noise over 0 to 0.115 and 0.40 to 0.48
+meet the targets at eight and two lanes, low14 meets them, and the tones
+meet them at sixteen lanes. Noise over 0 to 0.373 at two lanes ends 6.67 dB
+above the optimum, against 0.74 dB before the net-B weights (section 9.4).
+The magnitude-mode run of ``make gate`` was not run to its end on the final
+design, so its columns are empty. The misses are listed with their reasons
+in section 10.
 
 The other builds, the input level sweep and the long runs (2^23 words) were
 run in both modes as goals, with the results below. Their settling is not
@@ -1167,44 +1170,50 @@ held, and noise over 0.02 to 0.08 must reduce the spur by 20 dB on every
 build. The level-c cases set the input so that the leading-one factor c of
 the block power is 1.05 to 1.95, and level-over is -11 dBFS.
 
-=====================  =====  ==========  ====  =======  ======  ==========  ====  =======  ======
-Case                   Lanes  Sign        B     Settled  Result  Magnitude   B     Settled  Result
-=====================  =====  ==========  ====  =======  ======  ==========  ====  =======  ======
-band-b2w8c14           2      -7.32       54    0.16M    missed  +0.12       35    0.13M    missed
-low-b2w8c14            2      -1.50       27    0.16M    met     +0.18       23    0.13M    met
-tone-b2w8c14           2      -0.11       0     1.96M    met     -11.42      0     1.52M    met
-band-b16w8c14          16     +0.75       63    0.16M    missed  +0.68       63    0.13M    missed
-low-b16w8c14           16     +0.81       63    0.14M    met     +1.15       63    0.13M    met
-tone-b16w8c14          16     -2.50       0     -        met     -3.38       0     -        met
-band-b4w14c20          4      +0.53       2904  0.36M    met     +0.53       2904  0.61M    met
-low-b4w14c20           4      +0.09       2910  0.36M    met     +0.09       2910  0.63M    met
-tone-b4w14c20          4      -14.69      0     1.40M    met     -17.74      0     1.34M    met
-level-30               8      +31.31      702   0.02M    missed  +31.31      702   0.02M    missed
-level-24               8      +0.19       702   0.35M    met     +0.35       702   0.39M    met
-level-20               8      +0.45       702   0.77M    met     +0.44       702   0.94M    met
-level-c1.05            8      +1.00       702   1.09M    met     +1.24       702   1.21M    met
-level-c1.30            8      +1.45       702   1.09M    met     +1.77       702   1.21M    missed
-level-c1.55            8      +1.83       702   1.02M    missed  +1.11       702   1.27M    met
-level-c1.80            8      +1.98       702   1.09M    missed  +1.71       702   1.27M    missed
-level-c1.95            8      +2.18       702   1.15M    missed  +2.02       702   1.21M    missed
-level-over             8      +2.70       702   1.15M    met     +2.87       702   1.27M    met
-tone-30                8      +36.81      0     0.02M    missed  +36.81      0     0.02M    missed
-tone-20                8      -9.60       0     1.59M    met     -6.57       0     1.77M    met
-tone-10                8      -27.22      0     0.38M    met     -25.03      0     0.69M    met
-long-band-8            8      +0.52       702   1.21M    met     +1.30       702   5.78M    met
-long-low-8             8      +0.23       704   0.30M    met     +0.24       704   0.31M    met
-long-tone-8            8      -19.12      0     1.21M    met     -29.59      0     0.88M    met
-long-level-30.0        8      +31.30      702   0.02M    missed  +31.30      702   0.02M    missed
-long-level-12.2        8      +0.88       702   1.84M    met     +2.81       702   -        missed
-=====================  =====  ==========  ====  =======  ======  ==========  ====  =======  ======
+===============  =====  ======  ====  =======  ======  =========  =  =======  ======
+Case             Lanes  Sign    B     Settled  Result  Magnitude  B  Settled  Result
+===============  =====  ======  ====  =======  ======  =========  =  =======  ======
+band-b2w8c14     2      +0.16   28    0.16M    missed  not run    -  -        -
+low-b2w8c14      2      -1.50   27    0.16M    met     not run    -  -        -
+tone-b2w8c14     2      -0.11   0     1.96M    met     not run    -  -        -
+band-b16w8c14    16     +0.75   63    0.16M    missed  not run    -  -        -
+low-b16w8c14     16     +0.81   63    0.14M    met     not run    -  -        -
+tone-b16w8c14    16     -2.50   0     -        met     not run    -  -        -
+band-b4w14c20    4      +0.53   2904  0.36M    met     not run    -  -        -
+low-b4w14c20     4      +0.09   2910  0.36M    met     not run    -  -        -
+tone-b4w14c20    4      -14.69  0     1.40M    met     not run    -  -        -
+level-30         8      +0.31   702   0.30M    met     not run    -  -        -
+level-24         8      +0.15   702   0.31M    met     not run    -  -        -
+level-20         8      +0.45   702   0.77M    met     not run    -  -        -
+level-c1.05      8      +1.00   702   1.09M    met     not run    -  -        -
+level-c1.30      8      +1.45   702   1.09M    met     not run    -  -        -
+level-c1.55      8      +1.83   702   1.02M    missed  not run    -  -        -
+level-c1.80      8      +1.98   702   1.09M    missed  not run    -  -        -
+level-c1.95      8      +2.18   702   1.15M    missed  not run    -  -        -
+level-over       8      +2.70   702   1.15M    met     not run    -  -        -
+tone-30          8      -2.28   0     1.96M    met     not run    -  -        -
+tone-20          8      -9.60   0     1.59M    met     not run    -  -        -
+tone-10          8      -27.22  0     0.38M    met     not run    -  -        -
+long-band-8      8      +0.52   702   1.21M    met     not run    -  -        -
+long-low-8       8      +0.23   704   0.30M    met     not run    -  -        -
+long-tone-8      8      -19.12  0     1.21M    met     not run    -  -        -
+long-level-30.0  8      +1.19   702   0.30M    met     not run    -  -        -
+long-level-12.2  8      +0.88   702   1.84M    met     not run    -  -        -
+===============  =====  ======  ====  =======  ======  =========  =  =======  ======
+
+The 8-bit builds meet the residual figure on noise over 0.02 to 0.08 but
+reduce the spur by 2.72 dB (b2w8c14) and 2.95 dB (b16w8c14) in sign mode,
+which is why those rows miss (section 10). At -30 dBFS the engine now adapts
+(0.31 dB above the optimum in sign mode), where the former design froze
+every block as coherent.
 
 The coherent case (noise with a tone at fs/16 on a converter without
-mismatch) froze every block in both modes. With one lane's B started 512
-LSB from the others on a converter without mismatch, B stayed frozen in
-every block over 0 to 0.08 of the full rate in both modes, while over 0 to
-0.28 the lane's B errors pointed toward the others in no more blocks than
-chance would give (z of -1.0 and 1.2 in sign mode, -0.8 and 1.0 in magnitude
-mode, against 3 required), so the wideband cases miss.
+mismatch) froze every block in sign mode. With one lane's B started 512 LSB
+from the others on a converter without mismatch, B stayed frozen in every
+block over 0 to 0.08 of the full rate, while over 0 to 0.28 the lane's B
+errors pointed toward the others in no more blocks than chance would give (z
+of 0.6 and 0.1 in sign mode, against 3 required), so the wideband cases
+miss.
 
 The gain-step cases (gainstep) reproduce the closed-loop gain test of the
 top-level testbench on the C model: a converter without mismatch but one
@@ -1213,74 +1222,80 @@ of the full rate at full scale / 8 rms, blocks of 2^10 words in both gears,
 the gear change after 40 updates and 2^16 words in all. A case is met when G
 of the stepped lane, less the mean of the others, ends within 0.1% of its
 least-squares value, G of every other lane within 0.1% of their mean, and
-the spur falls by 20 dB. Every case misses in both modes. G of the stepped
-lane ends 0.31 to 0.36% short of its value in sign mode and 0.18 to 0.24%
-in magnitude mode, and B holds 0.18 to 0.22% and 0.11 to 0.14% of the
-correction (section 10).
+the coefficient spur falls by 20 dB. The net-B weights of section 5.3.6 were
+made for these cases. With them every case meets in sign mode: G of the
+stepped lane ends 0.006% to 0.065% from its least-squares value, the other
+lanes within 0.075% of their mean, and the coefficient spur falls by 26.7 to
+37.7 dB. Before the net-B weights every case missed, with G of the stepped
+lane 0.31 to 0.36% short of its value in sign mode.
 
 The input level of the default build was swept on noise over 0.02 to 0.08
 from -30 dBFS rms to -12.2 dBFS rms, the highest level at which no sample of
 the record reaches full scale (overrange starts at -12.1 dBFS), and on the
 tone from -30 to -1 dBFS. The points from -14.8 to -12.2 dBFS step the
-leading-one factor c = P/2^L(P) from 1.04 to 1.93. The point at -11 dBFS has
+leading-one factor c = P/2^L(P) from 1.04 to 1.92. The point at -11 dBFS has
 overrange and is reported without a target. The last two rows are runs of
-2^23 words, which show the steady state.
+2^23 words, which show the steady state. The figures below are those of the
+sign-mode run of ``make gate`` on the final design, including the -16 dBFS
+and -1 dBFS rows of the main list.
 
-=================  =====  ====  =========  ==========================  ======  =======
-Input              dBFS   c     Overrange  Spur before/after/optimum   Excess  Settled
-=================  =====  ====  =========  ==========================  ======  =======
-noise              -30.0  1.17  0          -11.2 / -42.3 / -42.5       +0.22   0.31M
-noise              -24.0  1.26  0          -17.2 / -48.7 / -49.1       +0.46   0.30M
-noise              -20.0  1.26  0          -21.2 / -53.1 / -53.4       +0.24   0.79M
-noise              -16.0  1.59  0          -25.2 / -56.6 / -57.5       +0.82   0.79M
-noise              -14.8  1.04  0          -26.3 / -57.7 / -58.6       +0.95   1.02M
-noise              -13.9  1.28  0          -27.2 / -58.5 / -59.6       +1.06   1.02M
-noise              -13.1  1.53  0          -28.0 / -59.2 / -60.3       +1.10   1.09M
-noise              -12.5  1.78  0          -28.6 / -59.7 / -61.0       +1.29   1.09M
-noise              -12.2  1.93  0          -29.0 / -59.9 / -61.3       +1.38   1.15M
-noise              -11.0  1.25  10         -30.1 / -60.6 / -62.5       +1.87   1.15M
-tone               -30.0  1.01  0          -11.2 / -46.8 / -48.0       +1.18   0.30M
-tone               -20.0  1.26  0          -21.2 / -66.2 / -62.4       -3.77   0.31M
-tone               -10.0  1.58  0          -31.0 / -103.0 / -80.4      -22.64  0.60M
-tone               -1.0   1.57  0          -38.8 / -103.0 / -89.8      -13.21  1.34M
-noise, 2^23 words  -30.0  1.13  0          -11.2 / -42.2 / -42.5       +0.28   0.30M
-noise, 2^23 words  -12.2  1.93  0          -28.9 / -60.9 / -61.3       +0.38   1.46M
-=================  =====  ====  =========  ==========================  ======  =======
+=================  =====  ====  =========  =========================  ======  =======
+Input              dBFS   c     Overrange  Spur before/after/optimum  Excess  Settled
+=================  =====  ====  =========  =========================  ======  =======
+noise              -30.0  1.14  0          -11.2 / -42.2 / -42.5      +0.31   0.30M
+noise              -24.0  1.25  0          -17.2 / -49.0 / -49.1      +0.15   0.31M
+noise              -20.0  1.26  0          -21.2 / -52.9 / -53.4      +0.45   0.77M
+noise              -16.0  1.59  0          -25.2 / -56.4 / -57.5      +1.06   0.82M
+noise              -14.8  1.04  0          -26.3 / -57.6 / -58.6      +1.00   1.09M
+noise              -13.9  1.28  0          -27.2 / -58.1 / -59.6      +1.45   1.09M
+noise              -13.1  1.53  0          -28.0 / -58.5 / -60.3      +1.83   1.02M
+noise              -12.5  1.78  0          -28.6 / -59.0 / -61.0      +1.98   1.09M
+noise              -12.2  1.92  0          -29.0 / -59.1 / -61.3      +2.18   1.15M
+noise              -11.0  1.25  10         -30.1 / -59.8 / -62.5      +2.70   1.15M
+tone               -30.0  1.01  0          -11.2 / -50.3 / -48.0      -2.28   1.96M
+tone               -20.0  1.26  0          -21.2 / -72.0 / -62.4      -9.60   1.59M
+tone               -10.0  1.58  0          -31.0 / -107.6 / -80.4     -27.22  0.38M
+tone               -1.0   1.57  0          -38.8 / -105.5 / -89.8     -15.70  1.21M
+noise, 2^23 words  -30.0  1.12  0          -11.2 / -41.3 / -42.5      +1.19   0.30M
+noise, 2^23 words  -12.2  1.93  0          -28.9 / -60.4 / -61.3      +0.88   1.84M
+=================  =====  ====  =========  =========================  ======  =======
 
 The coefficient spur of the engine does not depend on the input level,
 because the normalized errors are relative to P and only their signs are
 used, while the optimum at the output is set by the 12-bit quantization and
-falls by 1 dB per dB of level. With the former tracking gear the engine left
--63 dBc of coefficient spur at every level, mostly in G, which lay 1.3 dB
-above the optimum at -14.8 dBFS and 2.2 dB above at -12.5 dBFS. Bias from
-the unconverged B was ruled out by starting B at its least-squares value,
-which still left G 400 LSB off (470 LSB without). Rounding of the normalized errors, coefficient resolution
-and saturation were ruled out because the coefficient spur was the same at
-every level and no sample reaches full scale below -12.1 dBFS. The gears of
-section 9.1 bring the coefficient spur to -66 to -67 dBc at 2^21 words and
--72 dBc at 2^23 words. At the top of the range the excess after 2^21 words
-stays close to the target, because the lane-power comparison behind G has an
-error noise of about 1300 LSB per block of 2^16 words, which averages down to
-no less than about 230 LSB rms (-68 dBc) over 2^21 words.
+falls by 1 dB per dB of level. From -20 dBFS up the engine leaves -61.9 to
+-62.9 dBc of coefficient spur after 2^21 words, with G 295 to 340 LSB rms
+and S 692 to 841 LSB rms from the optimum, so the excess rises with the
+level and passes 1.5 dB from c = 1.53 (-13.1 dBFS) up. After 2^23 words at
+-12.2 dBFS the coefficient spur is -67.9 dBc (G 134 and S 362 LSB rms from
+the optimum) and the excess 0.88 dB, so the engine is still converging at
+2^21 words there. With the former tracking gear the engine left -63 dBc of
+coefficient spur at every level, mostly in G. Bias from the unconverged B
+was ruled out by starting B at its least-squares value, which still left G
+400 LSB off (470 LSB without). Rounding of the normalized errors,
+coefficient resolution and saturation were ruled out because the
+coefficient spur was the same at every level and no sample reaches full
+scale below -12.1 dBFS.
 
 No block of the sweep was frozen as coherent. The raw lane means carry the
-converter's own offsets, which in the drawn mismatch (seed kestrel) lie 0.92%
-of full scale apart, below the spread limit of 1.56% (section 5.4) at every
-level.
+converter's own offsets, which in the drawn mismatch (seed kestrel) lie
+0.92% of full scale apart, below the spread limit of 1.56% (section 5.4) at
+every level.
 
-At -30 dBFS the coefficients are also coarser: K is 111 LSB (0.11 output
-LSB) from the optimum and G 1240 LSB after 2^21 words, against 18 and 384
+At -30 dBFS the coefficients are also coarser: K is 104 LSB (0.10 output
+LSB) from the optimum and G 1108 LSB after 2^21 words, against 24 and 320
 LSB at -16 dBFS. The statistics are taken from the rounded output, and the
 input is an integer, so the output of a lane is a staircase in K with steps
-of one LSB, smoothed only by the spread of G*x, S*(x_n - x_p) and
-B*(x_n + x_p), which is a fraction of an LSB at a signal of 46 LSB rms. On
-the record of the long run, raising K of lane 0 by 64 LSB (1/16 output LSB)
-moved that lane's output mean by 0.98 LSB, and raising G by 512 LSB moved its
-power by 1.3% instead of 0.2%. The engine balances the lane means on that
-staircase, which can leave K up to half an output LSB from the least-squares
-value. The long run at -30 dBFS ends 0.28 dB above the optimum.
-Taking the statistics from the exact sum with a few fraction bits kept, in
-place of the rounded output, would remove the staircase.
+of one LSB, smoothed only by the spread of G*x, S*(x_n - x_p) and B*(x_n +
+x_p), which is a fraction of an LSB at a signal of 46 LSB rms. On the record
+of the long run, raising K of lane 0 by 64 LSB (1/16 output LSB) moved that
+lane's output mean by 0.98 LSB, and raising G by 512 LSB moved its power by
+1.3% instead of 0.2%. The engine balances the lane means on that staircase,
+which can leave K up to half an output LSB from the least-squares value. The
+long run at -30 dBFS ends 1.19 dB above the optimum after 2^23 words (G 1342
+LSB rms from it), against 0.31 dB after 2^21 words. Taking the statistics
+from the exact sum with a few fraction bits kept, in place of the rounded
+output, would remove the staircase.
 
 9.3 Targets on the RTL
 ----------------------
@@ -1341,18 +1356,19 @@ and j, which the former missed, and misses case e, which the former met at
 and +0.12 dB then), still within the target, and case k ends 0.63 dB
 further above it while settling sooner.
 
-9.4 Evaluation of the two revisions
------------------------------------
+9.4 Evaluation of the three revisions
+-------------------------------------
 
-The B estimate of section 5.3 was revised twice on the gate. The first
+The B estimate of section 5.3 was revised three times on the gate. The first
 revision drove B from the gradient of the power, pair and far sums and kept
 the former e_s with the step shift L(s_gain) - EF + 6, the S cap at every
 step, the alternating B hold at lag 2 under its own threshold and
-B_SENS_SHIFT at 10. The second, described in sections 5 and 6, drives S
-from the gradient on the gain-free pair difference with the row bound
-s_row, caps the S step only above 2^QINIT, holds the alternating B at lag 3
-only, sets B_SENS_SHIFT to 4, and changes the reset gears of section 9.1.
-The excess of both on the main list is given below (``make gate`` and
+B_SENS_SHIFT at 10. The second drives S from the gradient on the gain-free
+pair difference with the row bound s_row, caps the S step only above
+2^QINIT, holds the alternating B at lag 3 only, sets B_SENS_SHIFT to 4, and
+changes the reset gears of section 9.1. The third, the final design, drives
+B by its weights net of G (section 5.3.6). The excess of the first two on
+the main list is given below (``make gate`` and
 ``make gate GATE_OPTIONS=--magnitude``, same draw and records).
 
 ==============  =======  =======  =======  =======  =======  =======  ========  ========
@@ -1373,154 +1389,192 @@ tone high       +6.33    -13.01   +3.66    -26.46   -29.65   -13.08   +54.82    
 tone, noise     +3.09    +2.91    +3.85    +1.09    +6.15    +6.00    +5.13     +5.29
 ==============  =======  =======  =======  =======  =======  =======  ========  ========
 
-The second revision meets the targets on the high tone at eight lanes in
-both modes and on both tones at sixteen lanes in sign mode, where the cap
-at every step had moved the smooth skew patterns by a few percent of their
-error per block. Magnitude mode at eight lanes gains 0.4 to 4.3 dB on every
-noise case but white noise (0.8 dB worse) and now meets noise over 0 to
-0.115 and 0.02 to 0.08 and the tone followed by noise, because its tracking
-gear removes in about 16 blocks the error that acquisition left. The low tone at two and eight lanes ends
-about 11 dB less far below the optimum than before, still 15 dB or more
-below it, and noise over 0 to 0.05 at sixteen lanes ends 3.6 dB further
-above it.
+The excess of the third revision on the same cases follows, with the second
+repeated for comparison.
+
+==============  =======  =======  =======  =======  =======  =======  ========  ========
+Lanes, mode     8, sign  8, sign  8, mag.  8, mag.  2, sign  2, sign  16, sign  16, sign
+Case            second   third    second   third    second   third    second    third
+==============  =======  =======  =======  =======  =======  =======  ========  ========
+flat 0-0.373    +3.49    +2.79    +3.65    not run  +0.74    +6.67    +8.38     +7.91
+flat 0-0.115    +0.82    +1.07    +0.63    not run  +0.18    +0.93    +10.54    +10.63
+flat 0-0.05     +0.38    +0.38    +0.29    not run  +0.09    +0.09    +8.25     +8.25
+flat 0.02-0.08  +1.06    +1.06    +0.69    not run  +0.54    +0.54    +11.17    +11.17
+flat 0.15-0.35  +3.55    +4.11    +2.12    not run  +1.76    +1.76    +6.95     +6.81
+flat 0.40-0.48  +0.45    +0.58    +0.09    not run  +0.17    +0.21    +2.04     +2.50
+white           +5.79 e  +5.72 e  +9.05 e  not run  +4.43 e  +8.31 e  +5.81 e   +5.10 e
+bw 0-0.28       +3.19    +2.84    +2.01    not run  +4.87    +3.88    +12.90    +12.23
+bw 0-0.45       +4.78    +4.71    +2.42    not run  +15.02   +2.44    +6.50     +5.71
+tone low        -15.70   -15.70   -28.84   not run  -16.99   -16.99   -9.35     -9.35
+tone high       -13.01   -13.01   -26.46   not run  -13.08   -13.08   -5.32     -5.32
+tone, noise     +2.91    +2.55    +1.09    not run  +6.00    +3.46    +5.29     +5.06
+==============  =======  =======  =======  =======  =======  =======  ========  ========
+
+The second revision met the targets on the high tone at eight lanes in both
+modes and on both tones at sixteen lanes in sign mode, where the cap at
+every step had moved the smooth skew patterns by a few percent of their
+error per block. Magnitude mode at eight lanes gained 0.4 to 4.3 dB on every
+noise case but white noise and met noise over 0 to 0.115 and 0.02 to 0.08
+and the tone followed by noise, because its tracking gear removes in about
+16 blocks the error that acquisition left.
+
+The third revision leaves every case on which B is frozen unchanged, the
+tones included, since the net weights only change how B moves. It meets
+every gain-step case (section 9.2), which the second revision missed. In
+sign mode at eight lanes it gains 0.35 to 0.70 dB on noise over 0 to 0.373,
+bandwidth mismatch alone over 0 to 0.28 and the tone followed by noise,
+loses 0.25 and 0.56 dB on noise over 0 to 0.115 and 0.15 to 0.35, and moves
+the other cases by 0.13 dB at most. At two lanes it gains 0.99 and 12.58 dB
+on bandwidth mismatch alone and 2.54 dB on the tone followed by noise, and
+loses 0.75 dB on noise over 0 to 0.115 (still met) and 3.88 dB on white
+noise. At sixteen lanes it gains 0.14 to 0.79 dB on six noise cases, loses
+0.46 dB on noise over 0.40 to 0.48 and moves the others by 0.09 dB at most.
+
+Noise over 0 to 0.373 at two lanes broke with the net-B weights. In sign
+mode it ends 6.67 dB above the optimum with B 1961 LSB rms from its
+least-squares value, against 0.74 dB and 67 LSB on the second revision. B is
+frozen in no block of that case, and the cause has not been found.
 
 The reasons of the misses that remain are these.
 
 * Wideband noise at every lane count (noise over 0 to 0.373, 0.15 to 0.35,
-  white noise and bandwidth mismatch alone): at the least-squares bank the
-  lanes' own correlations at lags 2 and 3 are not equal (section 10), so the
-  point where every lane error is zero is not the least-squares bank. B
-  settles 700 to 1000 LSB rms from its least-squares value at eight lanes,
-  and G and S settle where the lanes' powers and pair sums are equal for
-  that B. On an intermediate model with the former e_s, a far weight scaled
-  down by 2^2, 2^4 and 2^9 left B 1095 to 1115 LSB from its least-squares
-  value on noise over 0 to 0.373 at eight lanes (1036 without) and moved it
-  further on 0.15 to 0.35 (1586 to 2761 against 1126 LSB), so no weighting
-  of the far errors was kept. B_DET_SHIFT at 4 and 6 changed nothing there.
-* Sixteen lanes on noise: S and G end 1400 to 8000 LSB rms from their
-  optimum. e_s sees a smooth skew pattern with 0.15 of the weight of the
-  alternating one, and the tracking gear has about 16 blocks within 2^21
-  words. Lower tracking floors of S made no difference on an intermediate
-  model.
-* Magnitude mode at sixteen lanes on the tones (32.6 and 45.0 dB above the
-  optimum): the magnitude step is proportional to e_s with the gain of the
-  alternating pattern, so a smooth pattern moves 26 times slower than the
-  alternating one, and the shift cannot go below 0. The sign-mode step does
-  not have this limit because its cap does not act below 2^QINIT.
+  white noise, bandwidth mismatch alone and the tone followed by noise): at
+  the least-squares bank the lanes' own correlations at lags 2 and 3 are not
+  equal (section 10), so the point where every lane error is zero is not the
+  least-squares bank. B settles 646 to 1106 LSB rms from its least-squares
+  value at eight lanes in sign mode, and G and S settle where the lanes'
+  powers and pair sums are equal for that B. The net weights do not move
+  that point (section 5.3.6). On an intermediate model with the former e_s,
+  a far weight scaled down by 2^2, 2^4 and 2^9 left B 1095 to 1115 LSB from
+  its least-squares value on noise over 0 to 0.373 at eight lanes (1036
+  without) and moved it further on 0.15 to 0.35 (1586 to 2761 against 1126
+  LSB), so no weighting of the far errors was kept. B_DET_SHIFT at 4 and 6
+  changed nothing there.
+* Sixteen lanes on noise: S ends 3738 to 9271 LSB rms and G 1378 to 4109 LSB
+  rms from the optimum in sign mode. e_s sees a smooth skew pattern with
+  0.15 of the weight of the alternating one, the tracking gear has about 16
+  blocks within 2^21 words, and the block means carry the input near
+  multiples of fs/16 into K. Lower tracking floors of S made no difference
+  on an intermediate model.
+* Magnitude mode at sixteen lanes on the tones: not measured on the final design.
 * Noise over 0.15 to 0.35 at two lanes (1.76 dB in sign mode): B is frozen
   in every block with B_SENS_SHIFT at 4, where the first revision froze 68 of
   79 blocks and ended 1.51 dB above the optimum.
+* Noise over 0 to 0.373 at two lanes: the net-B weights, as above.
 
 10. Known limitations
 =====================
 
-The limitations below were found by the gate (``make gate``, and ``make
-gate GATE_OPTIONS=--magnitude`` for magnitude mode, section 9.2) and by
-review. Each miss is given with its best figure on the forms of sections 5
-and 6.
+The limitations of the final design are listed below, each with its best
+figure, the make target that measured it and its reason. The RTL figures are
+those of ``make targets`` (section 9.3), the C-model figures those of
+``make gate`` (section 9.2), and the test results those of ``make test``.
 
-* At the least-squares 3-tap bank the lanes' own correlations at lags 2 and
-  3 are not equal on wideband inputs with bandwidth mismatch, while those at
-  lags 0 and 1 are. From the lane responses of the gate's draw, their rms
-  spread over the lanes is 9.0e-4 and 1.9e-4 of the power on noise over 0
-  to 0.373 at eight lanes, 1.8e-4 and 3.2e-4 with bandwidth mismatch alone
-  over 0 to 0.28, and 6.9e-5 and 4.1e-4 at two lanes over 0 to 0.45,
-  against 4e-6 or less at lags 0 and 1 and 1e-6 on noise over 0.02 to
-  0.08. The errors of section 5.5 are zero away from the least-squares bank
-  there, so B ends 700 to 1000 LSB rms from its least-squares value at
-  eight lanes and G and S follow it. The statistics of section 4 cannot meet
-  the 1.5 dB figure on these inputs with these errors.
-* Eight lanes, wideband noise: noise over 0 to 0.373 ends 3.49 dB above the
-  optimum in sign mode (3.65 dB in magnitude mode), over 0.15 to 0.35 2.12
-  dB (magnitude, 3.55 dB in sign mode), white noise 5.79 dB above in its
-  interleaving error (sign, 9.05 dB in magnitude mode), bandwidth mismatch
-  alone over 0 to 0.28 and 0 to 0.45 2.01 and 2.42 dB (magnitude, 3.19 and
-  4.78 dB in sign mode), and the tone followed by noise 2.91 dB in sign mode
-  (met in magnitude mode). The reason is the one above.
-* Noise over 0.15 to 0.35 without bandwidth mismatch: B ends 446 LSB rms
-  from its least-squares value at eight lanes in sign mode and 96 LSB in
-  magnitude mode, against 64 LSB, and the spur 2.49 and 0.46 dB above the
-  optimum. B is frozen in the 39 lag-2 blocks and moves in the 40 lag-3
-  blocks, where the far sums observe it through the front end's tilt alone.
-  At sixteen lanes B ends 996 LSB from it (magnitude, 1198 in sign mode)
-  against 256, and the spur 4.90 dB above the optimum.
-* With one lane's B started 512 LSB from the others on a converter without
-  mismatch (noise over 0 to 0.28, cases plan-c-wideband), the lane's B
-  errors point toward the others in no more blocks than chance would give
-  (z of 1.2 at best against 3), and the spur ends 3.70 and 3.90 dB above the
-  optimum in sign mode and 2.36 and 2.46 dB in magnitude mode. The far
-  errors are too noisy there to pull a lone lane back within the run.
-* Two lanes: noise over 0.15 to 0.35 ends 1.76 dB above the optimum (sign,
-  2.41 dB in magnitude mode), because B_SENS_SHIFT at 4 freezes B in every
-  block there. White noise ends 4.43 dB above in its interleaving error,
-  bandwidth mismatch alone over 0 to 0.28 and 0 to 0.45 4.87 and 11.17 dB
-  (magnitude, 15.02 dB in sign mode), and the tone followed by noise 6.00 dB
-  (sign), for the reason of the first item. In magnitude mode noise over 0
-  to 0.373 ends 4.99 dB above the optimum and does not settle (met in sign
-  mode).
-* Sixteen lanes (b16w14c20): every noise case misses in both modes, the
-  figures being 2.04 to 12.90 dB in sign mode and 0.91 to 11.39 dB in
-  magnitude mode (noise over 0.40 to 0.48 met in magnitude mode), with S
-  2900 to 8200 LSB rms from its optimum. e_s sees a smooth skew pattern with
-  0.15 of the weight of the alternating one, the tracking gear has about 16
-  blocks within 2^21 words, and the block means carry the input near
-  multiples of fs/16 into K. The tones meet the targets in sign mode (9.35
-  and 5.32 dB below the optimum) and miss by 32.61 and 44.99 dB in
-  magnitude mode, where the proportional step moves a smooth pattern 26
-  times slower than the alternating one and the shift cannot go below 0.
-* Input level: on
-  noise over 0.02 to 0.08 with the block power's leading-one factor c at
-  1.55 to 1.95 the spur ends 1.83 to 2.18 dB above the optimum in sign mode
-  and 1.11 to 2.02 dB in magnitude mode, where c at 1.30 ends 1.77 dB above,
-  and the run of 2^23 words at -12.2 dBFS ends 2.81 dB above the optimum in
-  magnitude mode without settling (0.88 dB in sign mode). The optimum falls
-  as the level rises while G and S end 230 to 340 and 420 to 820 LSB rms
-  from it, as at -16 dBFS.
-* Within one block the coherent test cannot tell a DC alias from a
-  converter offset. With offsets at the +-0.5% bound a tone at fs/LANES is
-  caught only from -31.1 dBFS at eight lanes and -31.7 dBFS at sixteen lanes
-  (section 5.4), and a weaker one is taken for an offset and removed from the
-  output by K. The tone of review finding S1 (a tenth of the noise power) is
-  therefore caught at sixteen lanes only from -21.7 dBFS up. A converter with
-  larger offsets than specified needs a lower MEAN_SHIFT, or every block is
-  frozen as coherent.
-* At -30 dBFS rms the rounded output is a staircase in K and G (section 9.2).
-  The RTL run of ``make targets`` (case d) ends 1.38 dB above the optimum
-  after 3 x 2^20 words, close to the 1.5 dB target, while the C model ends
-  0.22 dB above it after 2^21 words and 0.28 dB after 2^23 words
-  (``make gate``, level-30 and long-level-30).
-* The 8-bit builds reduce the spur on noise over 0.02 to 0.08 by 10.2 and
-  2.8 dB on b2w8c14 (sign and magnitude mode) and 2.9 and 3.0 dB on
-  b16w8c14 against the 20 dB goal,
-  because the 8-bit quantization noise in the image bands sets the optimum.
-  On the low tone of b16w8c14 the spur of each block's bank swings between
-  -60.2 and -51.5 dBc over the last eight blocks against an optimum of -57.0
-  dBc, so the tone never settles by the measure of section 9.2, although
-  the final output is 2.5 dB below the optimum.
-* Magnitude mode tracks G and S with shifts of 3 and 0, whose misadjustment
-  is -65.2 dBc measured on noise over 0.02 to 0.08 (``make misadjust``),
-  about 0.6 dB at the output in a long run, and the run of 2^23 words there
-  ends 1.30 dB above the optimum and settles only after 5.78M words.
+* Wideband noise and bandwidth mismatch alone. With bandwidth mismatch alone
+  over 0 to 0.45 of the full rate the RTL ends 3.45 dB above the optimum and
+  comes within 1 dB of its steady level only after 2.312M words (case k),
+  and noise over 0 to 0.373 ends 2.54 dB above it (case l). At the
+  least-squares 3-tap bank the lanes' own correlations at lags 2 and 3 are
+  not equal on such inputs, while those at lags 0 and 1 are. From the lane
+  responses of the gate's draw, their rms spread over the lanes is 9.0e-4
+  and 1.9e-4 of the power on noise over 0 to 0.373 at eight lanes, 1.8e-4
+  and 3.2e-4 with bandwidth mismatch alone over 0 to 0.28, and 6.9e-5 and
+  4.1e-4 at two lanes over 0 to 0.45, against 4e-6 or less at lags 0 and 1.
+  The errors of section 5.5 are therefore zero away from the least-squares
+  bank, and G and S settle where the lanes' powers and pair sums are equal
+  for the B that is reached. The statistics of section 4 cannot meet the 1.5
+  dB figure on these inputs with these errors. On the gate the same inputs
+  end 2.55 to 4.71 dB above the optimum at eight lanes in sign mode (white
+  noise 5.72 dB in its interleaving error), with B 646 to 1106 LSB rms from
+  its least-squares value (``make gate``). Without bandwidth mismatch noise
+  over 0.15 to 0.35 still ends 2.52 dB above the optimum, with B 216 LSB rms
+  from its least-squares value against 64 (1859 against 256 at sixteen
+  lanes), because B moves only in the lag-3 blocks, where the far sums
+  observe it through the front end's tilt alone. With one lane's B started
+  512 LSB from the others on a converter without mismatch (noise over 0 to
+  0.28), the lane's B errors point toward the others in no more blocks than
+  chance would give (z of 0.6 and 0.1 against 3).
+* Noise at -12.2 dBFS. The RTL ends 2.16 dB above the optimum (case e)
+  against 1.5 dB. The former design met this case at 1.33 dB, so this is a
+  regression of the final design, and its cause has not been found. On the
+  gate the excess after 2^21 words rises with the level, from 0.15 dB at -24
+  dBFS to 2.18 dB at -12.2 dBFS, and passes 1.5 dB from -13.1 dBFS up, while
+  the coefficient spur stays at -61.9 to -62.9 dBc, so the falling optimum
+  uncovers it. After 2^23 words at -12.2 dBFS the excess is 0.88 dB
+  (``make gate``), so the engine is still converging at 2^21 words at the
+  top of the range.
+* Two lanes on noise over 0 to 0.373. The net-B weights of section 5.3.6
+  took this case from 0.74 dB above the optimum to 6.67 dB above it, with B
+  1961 LSB rms from its least-squares value in sign mode (``make gate``,
+  section 9.4). The cause has not been found.
+* Sixteen lanes (b16w14c20) on noise. Noise over 0.02 to 0.08 ends 10.06 dB
+  above the optimum on the RTL (case g). At sixteen lanes the block means
+  carry the input near multiples of fs/16 into e_k (1825 LSB rms of K on the
+  former design), and e_s sees a smooth skew pattern with 0.15 of the weight
+  of the alternating one. Raising the K floors at sixteen lanes, which the
+  reset gears now do, took the gate case from 10.87 to 7.89 dB above the
+  optimum on the former design, and G and B add about 6 dB more. K averaging
+  and longer blocks were worse. The input's own lane-mean content over 2^21
+  words is 382 LSB rms, which puts the 1.5 dB goal out of reach of a blind K
+  within 2^21 words. The tones meet the targets in sign mode (case h, 9.93
+  dB below the optimum). On the gate every noise case at sixteen lanes
+  misses in sign mode (2.50 to 12.23 dB above the optimum), with S 3738 to
+  9271 LSB rms from it (``make gate``).
+* Magnitude mode at sixteen lanes on tones. not measured
+* The 8-bit builds reduce the spur on noise over 0.02 to 0.08 by 3.35 dB on
+  b2w8c14 (case i) against the 20 dB goal, while the residual lies 0.48 dB
+  below the optimum. The least-squares bank of an 8-bit build is never 20 dB
+  below the uncorrected error before the input clips (2.4 dB at -18 dBFS
+  rms, 6.4 dB at -12, 10.6 dB at -10 and 15.7 dB at -8, and the eight tones
+  of the ``loop`` test clip from about -11 dBFS). The ``loop`` runs of these
+  builds are therefore held to a residual within 1.5 dB of the least-squares
+  bank's (verification plan). Three of them still fail (``make test``), with
+  G or S of some lanes on the wrong side of a mismatch below the output's
+  resolution. On the gate the reduction is 2.72 dB on b2w8c14 and 2.95 dB on
+  b16w8c14 in sign mode (``make gate``).
+* Within one block the coherent test cannot tell a DC alias from a converter
+  offset. With offsets at the +-0.5% bound a tone at fs/LANES is caught only
+  from -31.1 dBFS at eight lanes and -31.7 dBFS at sixteen lanes (section
+  5.4), and a weaker one is taken for an offset and removed from the output
+  by K. The tone of review finding S1 (a tenth of the noise power) is
+  therefore caught at sixteen lanes only from -21.7 dBFS up. A converter
+  with larger offsets than specified needs a lower MEAN_SHIFT, or every
+  block is frozen as coherent.
+* The top-level ``outlier`` tests fail the rule that the other lanes' mean
+  moves by at most delta/LANES + 1 LSB at every block, in 12 runs of
+  ``make test`` on every build, although the all-lane means are held. On
+  b4w14c20 (seed parsley) the other lanes' mean of B moved 1119.0 LSB
+  against 1049.5 in block 21 and that of K 1075.3 LSB against 1025.0 in
+  block 31. Model replays on the former design give the reason. Each lane's
+  block mean carries the test's input, colored noise with content at
+  multiples of fs/LANES, so e_k is mostly noise in blocks of 2^11 words. On
+  the default build in magnitude mode (seed thistle) it is 2301 LSB rms per
+  block against an outlier error of 3584, and because the others' mean
+  settles at exactly delta/LANES, any noise crosses the +1 LSB bound. The
+  bound broke in 10 of 10 noise draws on the model alone (worst 711 against
+  513), and in 1 of 10 with noise over 0.02 to 0.08 (516.6 against 513). No
+  gear setting fixed it (a K SHIFT_MIN of 2 broke it in 8 of 10, blocks of
+  2^14 words in 10 of 10), and the K cap at half e_k cannot, since the noise
+  is in e_k itself. The test's K offset is 4 output LSB on every build,
+  while the input's lane-mean noise in K LSB is about four times larger at
+  14 bits (five times with sixteen lanes). On b16w14c20 (seed tarragon) e_k
+  then carries 11,979 LSB rms of noise against an outlier error of 3840, K
+  moves the right way in 63.9% of blocks and its step stays at the floor. On
+  b2w14c20 (seed tansy) the least-squares S difference of the two lanes is
+  +0.3 LSB (+0.6 LSB by an independent fit), and the pair error it leaves is
+  0.0012 of the power against a block-to-block noise of 0.0049 at 2^11
+  words, so the sign updates mostly follow noise. There is no false
+  equilibrium, and the two-lane rule stands.
+* The top-level ``bandwidth`` (6 runs) and ``g3_switch`` (4 runs) tests fail
+  in ``make test`` on every build where they run, because G, K or B of a
+  lane end away from their least-squares values, for the reason of the first
+  item.
 * The guard metric holds e_b and the revised e_s, which are larger than the
   former errors, and the reset GOOD_BOUND (LANES << (C - 1)) was set for the
   former ones, so on wideband noise the last-good bank is seldom written.
   The guard bounds were not changed and not measured again.
-* The pass-1 schedule of section 5.3.5 issues s_row in the cycle that waits
-  for the sums of the freeze test, and pass 2 takes seven multiplies per
-  lane with one more in the depth of e_s. Neither has been built in RTL.
-* The RTL has not been measured on these forms (``make targets``, section
-  9.3). The measure test of the top-level testbench runs sign mode only, so
-  the magnitude-mode cases m to p count as not measured until it takes
-  ``+magnitude=1`` and reports the mode.
-* The long ``r2_gain`` run (seed elder2) and the top-level ``outlier`` tests
-  failed on the former design (B drifting along a direction that the
-  low-band input hardly observes, and the other lanes' mean moving by more
-  than delta/LANES + 1 LSB with the former step rule), and have not been
-  run on the C model of these forms.
-* One lane's gain step on a low band (gainstep cases, section 9.2): the
-  gradient of B holds 4 R(1) times e_g, so B takes part of a gain correction
-  in the first blocks and G ends 0.31 to 0.36% short of its value against
-  0.1%. Driving B by its gradient less h_GB / w_P(G) times e_g met every
-  gainstep case in both modes (G within 0.065%), but noise over 0 to 0.373
-  at two lanes then ended 6.67 dB above the optimum in sign mode, against
-  0.74 dB, so it was not kept.
+* The layout (``make pnr``) was not run on the final design, and its figures
+  are those of the design before the revised bandwidth estimate. The default
+  build synthesizes to 122,467 cells (``make synth``), past the limit of
+  40,000 cells of one layout run. ``make misadjust`` and ``make long-test``
+  were not run on the final design either.
