@@ -1111,58 +1111,60 @@ The main list was run at two (b2w14c20), eight (default) and sixteen lanes
 (b16w14c20) in both modes on the final design, with the results below. low14
 is noise over 0 to 0.03 of the full rate on the 14-bit two-lane build.
 
-================  =====  =======  =====  =======  ======  =========  =  =======  ======
-Case              Lanes  Sign     B      Settled  Result  Magnitude  B  Settled  Result
-================  =====  =======  =====  =======  ======  =========  =  =======  ======
-flat 0-0.373      8      +2.79    676    0.83M    missed  not run    -  -        -
-flat 0-0.115      8      +1.07    584    0.33M    met     not run    -  -        -
-flat 0-0.05       8      +0.38    704    0.28M    met     not run    -  -        -
-flat 0.02-0.08    8      +1.06    702    0.82M    met     not run    -  -        -
-flat 0.15-0.35    8      +4.11    1106   0.98M    missed  not run    -  -        -
-flat 0.40-0.48    8      +0.58    1721   0.54M    met     not run    -  -        -
-white             8      +5.72 e  786    0.02M    missed  not run    -  -        -
-bw 0-0.28         8      +2.84    653    0.69M    missed  not run    -  -        -
-bw 0-0.45         8      +4.71    789    0.13M    missed  not run    -  -        -
-tone low          8      -15.70   0      1.21M    met     not run    -  -        -
-tone high         8      -13.01   0      1.34M    met     not run    -  -        -
-tone, noise       8      +2.55    646    1.09M    missed  not run    -  -        -
-0.15-0.35, no bw  8      +2.52    216    0.91M    missed  not run    -  -        -
-flat 0-0.373      2      +6.67    1961   1.21M    missed  not run    -  -        -
-flat 0-0.115      2      +0.93    1441   0.83M    met     not run    -  -        -
-flat 0-0.05       2      +0.09    1743   1.09M    met     not run    -  -        -
-flat 0.02-0.08    2      +0.54    1737   0.90M    met     not run    -  -        -
-flat 0.15-0.35    2      +1.76    1767   1.77M    missed  not run    -  -        -
-flat 0.40-0.48    2      +0.21    3452   0.30M    met     not run    -  -        -
-white             2      +8.31 e  2278   0.02M    missed  not run    -  -        -
-bw 0-0.28         2      +3.88    1431   1.34M    missed  not run    -  -        -
-bw 0-0.45         2      +2.44    1295   0.99M    missed  not run    -  -        -
-tone low          2      -16.99   0      1.40M    met     not run    -  -        -
-tone high         2      -13.08   0      1.40M    met     not run    -  -        -
-tone, noise       2      +3.46    2113   0.31M    missed  not run    -  -        -
-low14             2      -0.35    1744   1.01M    met     not run    -  -        -
-flat 0-0.373      16     +7.91    3760   0.79M    missed  not run    -  -        -
-flat 0-0.115      16     +10.63   4398   1.02M    missed  not run    -  -        -
-flat 0-0.05       16     +8.25    4051   1.09M    missed  not run    -  -        -
-flat 0.02-0.08    16     +11.17   4041   1.15M    missed  not run    -  -        -
-flat 0.15-0.35    16     +6.81    5903   0.82M    missed  not run    -  -        -
-flat 0.40-0.48    16     +2.50    10156  0.54M    missed  not run    -  -        -
-white             16     +5.10 e  4274   0.02M    missed  not run    -  -        -
-bw 0-0.28         16     +12.23   4094   0.99M    missed  not run    -  -        -
-bw 0-0.45         16     +5.71    3737   0.82M    missed  not run    -  -        -
-tone low          16     -9.35    0      1.40M    met     not run    -  -        -
-tone high         16     -5.32    0      1.46M    met     not run    -  -        -
-tone, noise       16     +5.06    4100   0.43M    missed  not run    -  -        -
-0.15-0.35, no bw  16     +5.61    1859   0.88M    missed  not run    -  -        -
-================  =====  =======  =====  =======  ======  =========  =  =======  ======
+================  =====  =======  =====  =======  ======  =========  ====  =======  ======
+Case              Lanes  Sign     B      Settled  Result  Magnitude  B     Settled  Result
+================  =====  =======  =====  =======  ======  =========  ====  =======  ======
+flat 0-0.373      8      +2.79    676    0.83M    missed  +3.19      638   1.21M    missed
+flat 0-0.115      8      +1.07    584    0.33M    met     +0.77      629   1.21M    met
+flat 0-0.05       8      +0.38    704    0.28M    met     +0.29      704   0.31M    met
+flat 0.02-0.08    8      +1.06    702    0.82M    met     +0.69      702   1.21M    met
+flat 0.15-0.35    8      +4.11    1106   0.98M    missed  +2.09      727   1.27M    missed
+flat 0.40-0.48    8      +0.58    1721   0.54M    met     +0.10      1748  1.21M    met
+white             8      +5.72 e  786    0.02M    missed  +4.88 e    715   0.02M    missed
+bw 0-0.28         8      +2.84    653    0.69M    missed  +2.01      640   1.27M    missed
+bw 0-0.45         8      +4.71    789    0.13M    missed  +1.99      686   1.21M    missed
+tone low          8      -15.70   0      1.21M    met     -28.84     0     0.88M    met
+tone high         8      -13.01   0      1.34M    met     -26.46     0     0.94M    met
+tone, noise       8      +2.55    646    1.09M    missed  +1.10      736   1.15M    met
+0.15-0.35, no bw  8      +2.52    216    0.91M    missed  +0.49      37    1.21M    met
+flat 0-0.373      2      +6.67    1961   1.21M    missed  +6.13      1753  -        missed
+flat 0-0.115      2      +0.93    1441   0.83M    met     +1.03      1491  0.31M    met
+flat 0-0.05       2      +0.09    1743   1.09M    met     +0.10      1743  0.36M    met
+flat 0.02-0.08    2      +0.54    1737   0.90M    met     +0.57      1737  0.33M    met
+flat 0.15-0.35    2      +1.76    1767   1.77M    missed  +2.41      1767  1.15M    missed
+flat 0.40-0.48    2      +0.21    3452   0.30M    met     +0.22      3539  0.28M    met
+white             2      +8.31 e  2278   0.02M    missed  +9.76 e    1815  0.02M    missed
+bw 0-0.28         2      +3.88    1431   1.34M    missed  +6.90      1706  1.59M    missed
+bw 0-0.45         2      +2.44    1295   0.99M    missed  +7.50      1724  -        missed
+tone low          2      -16.99   0      1.40M    met     -32.39     0     0.63M    met
+tone high         2      -13.08   0      1.40M    met     -19.88     0     1.34M    met
+tone, noise       2      +3.46    2113   0.31M    missed  +7.83      1825  -        missed
+low14             2      -0.35    1744   1.01M    met     -0.38      1744  1.90M    met
+flat 0-0.373      16     +7.91    3760   0.79M    missed  +7.19      3778  1.21M    missed
+flat 0-0.115      16     +10.63   4398   1.02M    missed  +8.03      4035  1.27M    missed
+flat 0-0.05       16     +8.25    4051   1.09M    missed  +2.90      4051  1.21M    missed
+flat 0.02-0.08    16     +11.17   4041   1.15M    missed  +7.71      4041  1.27M    missed
+flat 0.15-0.35    16     +6.81    5903   0.82M    missed  +6.51      4096  1.27M    missed
+flat 0.40-0.48    16     +2.50    10156  0.54M    missed  +0.95      9794  0.93M    met
+white             16     +5.10 e  4274   0.02M    missed  +5.11 e    4785  0.02M    missed
+bw 0-0.28         16     +12.23   4094   0.99M    missed  +11.16     3828  1.21M    missed
+bw 0-0.45         16     +5.71    3737   0.82M    missed  +5.51      3940  0.99M    missed
+tone low          16     -9.35    0      1.40M    met     +32.61     0     1.21M    missed
+tone high         16     -5.32    0      1.46M    met     +44.99     0     1.21M    missed
+tone, noise       16     +5.06    4100   0.43M    missed  +3.56      4277  1.15M    missed
+0.15-0.35, no bw  16     +5.61    1859   0.88M    missed  +4.77      701   1.27M    missed
+================  =====  =======  =====  =======  ======  =========  ====  =======  ======
 
 In sign mode the cases on which B is frozen at eight lanes (noise over 0 to
 0.05 and 0.02 to 0.08, the tones) and noise over 0 to 0.115 and 0.40 to 0.48
 meet the targets at eight and two lanes, low14 meets them, and the tones
 meet them at sixteen lanes. Noise over 0 to 0.373 at two lanes ends 6.67 dB
 above the optimum, against 0.74 dB before the net-B weights (section 9.4).
-The magnitude-mode run of ``make gate`` was not run to its end on the final
-design, so its columns are empty. The misses are listed with their reasons
-in section 10.
+In magnitude mode the same cases meet the targets at eight and two lanes, as
+do the tone followed by noise and noise over 0.15 to 0.35 without bandwidth
+mismatch at eight lanes and noise over 0.40 to 0.48 at sixteen lanes, while
+the tones at sixteen lanes end 32.61 and 44.99 dB above the optimum. The
+misses are listed with their reasons in section 10.
 
 The other builds, the input level sweep and the long runs (2^23 words) were
 run in both modes as goals, with the results below. Their settling is not
@@ -1170,50 +1172,51 @@ held, and noise over 0.02 to 0.08 must reduce the spur by 20 dB on every
 build. The level-c cases set the input so that the leading-one factor c of
 the block power is 1.05 to 1.95, and level-over is -11 dBFS.
 
-===============  =====  ======  ====  =======  ======  =========  =  =======  ======
-Case             Lanes  Sign    B     Settled  Result  Magnitude  B  Settled  Result
-===============  =====  ======  ====  =======  ======  =========  =  =======  ======
-band-b2w8c14     2      +0.16   28    0.16M    missed  not run    -  -        -
-low-b2w8c14      2      -1.50   27    0.16M    met     not run    -  -        -
-tone-b2w8c14     2      -0.11   0     1.96M    met     not run    -  -        -
-band-b16w8c14    16     +0.75   63    0.16M    missed  not run    -  -        -
-low-b16w8c14     16     +0.81   63    0.14M    met     not run    -  -        -
-tone-b16w8c14    16     -2.50   0     -        met     not run    -  -        -
-band-b4w14c20    4      +0.53   2904  0.36M    met     not run    -  -        -
-low-b4w14c20     4      +0.09   2910  0.36M    met     not run    -  -        -
-tone-b4w14c20    4      -14.69  0     1.40M    met     not run    -  -        -
-level-30         8      +0.31   702   0.30M    met     not run    -  -        -
-level-24         8      +0.15   702   0.31M    met     not run    -  -        -
-level-20         8      +0.45   702   0.77M    met     not run    -  -        -
-level-c1.05      8      +1.00   702   1.09M    met     not run    -  -        -
-level-c1.30      8      +1.45   702   1.09M    met     not run    -  -        -
-level-c1.55      8      +1.83   702   1.02M    missed  not run    -  -        -
-level-c1.80      8      +1.98   702   1.09M    missed  not run    -  -        -
-level-c1.95      8      +2.18   702   1.15M    missed  not run    -  -        -
-level-over       8      +2.70   702   1.15M    met     not run    -  -        -
-tone-30          8      -2.28   0     1.96M    met     not run    -  -        -
-tone-20          8      -9.60   0     1.59M    met     not run    -  -        -
-tone-10          8      -27.22  0     0.38M    met     not run    -  -        -
-long-band-8      8      +0.52   702   1.21M    met     not run    -  -        -
-long-low-8       8      +0.23   704   0.30M    met     not run    -  -        -
-long-tone-8      8      -19.12  0     1.21M    met     not run    -  -        -
-long-level-30.0  8      +1.19   702   0.30M    met     not run    -  -        -
-long-level-12.2  8      +0.88   702   1.84M    met     not run    -  -        -
-===============  =====  ======  ====  =======  ======  =========  =  =======  ======
+===============  =====  ======  ====  =======  ======  =========  ====  =======  ======
+Case             Lanes  Sign    B     Settled  Result  Magnitude  B     Settled  Result
+===============  =====  ======  ====  =======  ======  =========  ====  =======  ======
+band-b2w8c14     2      +0.16   28    0.16M    missed  +0.07      22    0.13M    missed
+low-b2w8c14      2      -1.50   27    0.16M    met     +0.18      27    0.13M    met
+tone-b2w8c14     2      -0.11   0     1.96M    met     -11.42     0     1.52M    met
+band-b16w8c14    16     +0.75   63    0.16M    missed  +0.68      63    0.13M    missed
+low-b16w8c14     16     +0.81   63    0.14M    met     +1.15      63    0.13M    met
+tone-b16w8c14    16     -2.50   0     -        met     -3.38      0     -        met
+band-b4w14c20    4      +0.53   2904  0.36M    met     +0.53      2904  0.61M    met
+low-b4w14c20     4      +0.09   2910  0.36M    met     +0.09      2910  0.63M    met
+tone-b4w14c20    4      -14.69  0     1.40M    met     -17.74     0     1.34M    met
+level-30         8      +0.31   702   0.30M    met     +2.11      702   0.27M    missed
+level-24         8      +0.15   702   0.31M    met     +0.52      702   0.46M    met
+level-20         8      +0.45   702   0.77M    met     +0.44      702   0.94M    met
+level-c1.05      8      +1.00   702   1.09M    met     +1.24      702   1.21M    met
+level-c1.30      8      +1.45   702   1.09M    met     +1.77      702   1.21M    missed
+level-c1.55      8      +1.83   702   1.02M    missed  +1.11      702   1.27M    met
+level-c1.80      8      +1.98   702   1.09M    missed  +1.71      702   1.27M    missed
+level-c1.95      8      +2.18   702   1.15M    missed  +2.02      702   1.21M    missed
+level-over       8      +2.70   702   1.15M    met     +2.87      702   1.27M    met
+tone-30          8      -2.28   0     1.96M    met     -0.43      0     1.71M    met
+tone-20          8      -9.60   0     1.59M    met     -6.57      0     1.77M    met
+tone-10          8      -27.22  0     0.38M    met     -25.03     0     0.69M    met
+long-band-8      8      +0.52   702   1.21M    met     +1.30      702   5.78M    met
+long-low-8       8      +0.23   704   0.30M    met     +0.24      704   0.31M    met
+long-tone-8      8      -19.12  0     1.21M    met     -29.59     0     0.88M    met
+long-level-30.0  8      +1.19   702   0.30M    met     +0.71      702   0.27M    met
+long-level-12.2  8      +0.88   702   1.84M    met     +2.81      702   -        missed
+===============  =====  ======  ====  =======  ======  =========  ====  =======  ======
 
 The 8-bit builds meet the residual figure on noise over 0.02 to 0.08 but
-reduce the spur by 2.72 dB (b2w8c14) and 2.95 dB (b16w8c14) in sign mode,
-which is why those rows miss (section 10). At -30 dBFS the engine now adapts
-(0.31 dB above the optimum in sign mode), where the former design froze
-every block as coherent.
+reduce the spur by 2.72 dB (b2w8c14) and 2.95 dB (b16w8c14) in sign mode and
+by 2.81 and 3.02 dB in magnitude mode, which is why those rows miss (section
+10). At -30 dBFS the engine now adapts (0.31 dB above the optimum in sign
+mode and 2.11 dB in magnitude mode, where the run of 2^23 words ends 0.71 dB
+above it), where the former design froze every block as coherent.
 
 The coherent case (noise with a tone at fs/16 on a converter without
-mismatch) froze every block in sign mode. With one lane's B started 512 LSB
+mismatch) froze every block in both modes. With one lane's B started 512 LSB
 from the others on a converter without mismatch, B stayed frozen in every
 block over 0 to 0.08 of the full rate, while over 0 to 0.28 the lane's B
 errors pointed toward the others in no more blocks than chance would give (z
-of 0.6 and 0.1 in sign mode, against 3 required), so the wideband cases
-miss.
+of 0.6 and 0.1 in sign mode, 1.0 and -0.6 in magnitude mode, against 3
+required), so the wideband cases miss.
 
 The gain-step cases (gainstep) reproduce the closed-loop gain test of the
 top-level testbench on the C model: a converter without mismatch but one
@@ -1226,8 +1229,11 @@ the coefficient spur falls by 20 dB. The net-B weights of section 5.3.6 were
 made for these cases. With them every case meets in sign mode: G of the
 stepped lane ends 0.006% to 0.065% from its least-squares value, the other
 lanes within 0.075% of their mean, and the coefficient spur falls by 26.7 to
-37.7 dB. Before the net-B weights every case missed, with G of the stepped
-lane 0.31 to 0.36% short of its value in sign mode.
+37.7 dB. In magnitude mode every case meets as well, with G of the stepped
+lane 0.006% to 0.038% from its value, the other lanes within 0.022% of their
+mean and the coefficient spur 27.1 to 51.1 dB lower. Before the net-B
+weights every case missed, with G of the stepped lane 0.31 to 0.36% short of
+its value in sign mode.
 
 The input level of the default build was swept on noise over 0.02 to 0.08
 from -30 dBFS rms to -12.2 dBFS rms, the highest level at which no sample of
@@ -1396,18 +1402,18 @@ repeated for comparison.
 Lanes, mode     8, sign  8, sign  8, mag.  8, mag.  2, sign  2, sign  16, sign  16, sign
 Case            second   third    second   third    second   third    second    third
 ==============  =======  =======  =======  =======  =======  =======  ========  ========
-flat 0-0.373    +3.49    +2.79    +3.65    not run  +0.74    +6.67    +8.38     +7.91
-flat 0-0.115    +0.82    +1.07    +0.63    not run  +0.18    +0.93    +10.54    +10.63
-flat 0-0.05     +0.38    +0.38    +0.29    not run  +0.09    +0.09    +8.25     +8.25
-flat 0.02-0.08  +1.06    +1.06    +0.69    not run  +0.54    +0.54    +11.17    +11.17
-flat 0.15-0.35  +3.55    +4.11    +2.12    not run  +1.76    +1.76    +6.95     +6.81
-flat 0.40-0.48  +0.45    +0.58    +0.09    not run  +0.17    +0.21    +2.04     +2.50
-white           +5.79 e  +5.72 e  +9.05 e  not run  +4.43 e  +8.31 e  +5.81 e   +5.10 e
-bw 0-0.28       +3.19    +2.84    +2.01    not run  +4.87    +3.88    +12.90    +12.23
-bw 0-0.45       +4.78    +4.71    +2.42    not run  +15.02   +2.44    +6.50     +5.71
-tone low        -15.70   -15.70   -28.84   not run  -16.99   -16.99   -9.35     -9.35
-tone high       -13.01   -13.01   -26.46   not run  -13.08   -13.08   -5.32     -5.32
-tone, noise     +2.91    +2.55    +1.09    not run  +6.00    +3.46    +5.29     +5.06
+flat 0-0.373    +3.49    +2.79    +3.65    +3.19    +0.74    +6.67    +8.38     +7.91
+flat 0-0.115    +0.82    +1.07    +0.63    +0.77    +0.18    +0.93    +10.54    +10.63
+flat 0-0.05     +0.38    +0.38    +0.29    +0.29    +0.09    +0.09    +8.25     +8.25
+flat 0.02-0.08  +1.06    +1.06    +0.69    +0.69    +0.54    +0.54    +11.17    +11.17
+flat 0.15-0.35  +3.55    +4.11    +2.12    +2.09    +1.76    +1.76    +6.95     +6.81
+flat 0.40-0.48  +0.45    +0.58    +0.09    +0.10    +0.17    +0.21    +2.04     +2.50
+white           +5.79 e  +5.72 e  +9.05 e  +4.88 e  +4.43 e  +8.31 e  +5.81 e   +5.10 e
+bw 0-0.28       +3.19    +2.84    +2.01    +2.01    +4.87    +3.88    +12.90    +12.23
+bw 0-0.45       +4.78    +4.71    +2.42    +1.99    +15.02   +2.44    +6.50     +5.71
+tone low        -15.70   -15.70   -28.84   -28.84   -16.99   -16.99   -9.35     -9.35
+tone high       -13.01   -13.01   -26.46   -26.46   -13.08   -13.08   -5.32     -5.32
+tone, noise     +2.91    +2.55    +1.09    +1.10    +6.00    +3.46    +5.29     +5.06
 ==============  =======  =======  =======  =======  =======  =======  ========  ========
 
 The second revision met the targets on the high tone at eight lanes in both
@@ -1429,6 +1435,11 @@ on bandwidth mismatch alone and 2.54 dB on the tone followed by noise, and
 loses 0.75 dB on noise over 0 to 0.115 (still met) and 3.88 dB on white
 noise. At sixteen lanes it gains 0.14 to 0.79 dB on six noise cases, loses
 0.46 dB on noise over 0.40 to 0.48 and moves the others by 0.09 dB at most.
+In magnitude mode at eight lanes it gains 4.17 dB on white noise and 0.43
+and 0.46 dB on bandwidth mismatch alone over 0 to 0.45 and noise over 0 to
+0.373, moves the other cases by 0.14 dB at most, and now meets noise over
+0.15 to 0.35 without bandwidth mismatch (0.49 dB above the optimum, B 37 LSB
+rms from its least-squares value against 64).
 
 Noise over 0 to 0.373 at two lanes broke with the net-B weights. In sign
 mode it ends 6.67 dB above the optimum with B 1961 LSB rms from its
@@ -1456,7 +1467,7 @@ The reasons of the misses that remain are these.
   blocks within 2^21 words, and the block means carry the input near
   multiples of fs/16 into K. Lower tracking floors of S made no difference
   on an intermediate model.
-* Magnitude mode at sixteen lanes on the tones: not measured on the final design.
+* Magnitude mode at sixteen lanes on the tones: they end 32.61 and 44.99 dB above the optimum, as on the second revision, with S 486 and 1530 LSB rms from it. The magnitude step is proportional to e_s with the gain of the alternating pattern, so a smooth pattern moves 26 times slower than the alternating one, and the shift cannot go below 0. The sign-mode step does not have this limit because its cap does not act below 2^QINIT.
 * Noise over 0.15 to 0.35 at two lanes (1.76 dB in sign mode): B is frozen
   in every block with B_SENS_SHIFT at 4, where the first revision froze 68 of
   79 blocks and ended 1.51 dB above the optimum.
@@ -1468,7 +1479,8 @@ The reasons of the misses that remain are these.
 The limitations of the final design are listed below, each with its best
 figure, the make target that measured it and its reason. The RTL figures are
 those of ``make targets`` (section 9.3), the C-model figures those of
-``make gate`` (section 9.2), and the test results those of ``make test``.
+``make gate`` and ``make gate GATE_OPTIONS=--magnitude`` (section 9.2), and
+the test results those of ``make test``.
 
 * Wideband noise and bandwidth mismatch alone. With bandwidth mismatch alone
   over 0 to 0.45 of the full rate the RTL ends 3.45 dB above the optimum and
@@ -1486,14 +1498,17 @@ those of ``make targets`` (section 9.3), the C-model figures those of
   dB figure on these inputs with these errors. On the gate the same inputs
   end 2.55 to 4.71 dB above the optimum at eight lanes in sign mode (white
   noise 5.72 dB in its interleaving error), with B 646 to 1106 LSB rms from
-  its least-squares value (``make gate``). Without bandwidth mismatch noise
-  over 0.15 to 0.35 still ends 2.52 dB above the optimum, with B 216 LSB rms
-  from its least-squares value against 64 (1859 against 256 at sixteen
-  lanes), because B moves only in the lag-3 blocks, where the far sums
-  observe it through the front end's tilt alone. With one lane's B started
-  512 LSB from the others on a converter without mismatch (noise over 0 to
-  0.28), the lane's B errors point toward the others in no more blocks than
-  chance would give (z of 0.6 and 0.1 against 3).
+  its least-squares value (``make gate``), and 1.99 to 3.19 dB in magnitude
+  mode (white noise 4.88 dB). Without bandwidth mismatch noise over 0.15 to
+  0.35 still ends 2.52 dB above the optimum in sign mode, with B 216 LSB rms
+  from its least-squares value against 64 (met in magnitude mode with B at
+  37 LSB, and B at 1859 and 701 LSB against 256 at sixteen lanes), because B
+  moves only in the lag-3 blocks, where the far sums observe it through the
+  front end's tilt alone. With one lane's B started 512 LSB from the others
+  on a converter without mismatch (noise over 0 to 0.28), the lane's B
+  errors point toward the others in no more blocks than chance would give (z
+  of 0.6 and 0.1 in sign mode and 1.0 and -0.6 in magnitude mode, against
+  3).
 * Noise at -12.2 dBFS. The RTL ends 2.16 dB above the optimum (case e)
   against 1.5 dB. The former design met this case at 1.33 dB, so this is a
   regression of the final design, and its cause has not been found. On the
@@ -1502,11 +1517,14 @@ those of ``make targets`` (section 9.3), the C-model figures those of
   the coefficient spur stays at -61.9 to -62.9 dBc, so the falling optimum
   uncovers it. After 2^23 words at -12.2 dBFS the excess is 0.88 dB
   (``make gate``), so the engine is still converging at 2^21 words at the
-  top of the range.
+  top of the range in sign mode. In magnitude mode the excess is 0.44 to
+  2.11 dB over the sweep, and the run of 2^23 words at -12.2 dBFS ends 2.81
+  dB above the optimum without settling.
 * Two lanes on noise over 0 to 0.373. The net-B weights of section 5.3.6
-  took this case from 0.74 dB above the optimum to 6.67 dB above it, with B
-  1961 LSB rms from its least-squares value in sign mode (``make gate``,
-  section 9.4). The cause has not been found.
+  took this case from 0.74 dB above the optimum to 6.67 dB above it in sign
+  mode, with B 1961 LSB rms from its least-squares value, and from 4.99 to
+  6.13 dB in magnitude mode (``make gate``, section 9.4). The cause has not
+  been found.
 * Sixteen lanes (b16w14c20) on noise. Noise over 0.02 to 0.08 ends 10.06 dB
   above the optimum on the RTL (case g). At sixteen lanes the block means
   carry the input near multiples of fs/16 into e_k (1825 LSB rms of K on the
@@ -1519,8 +1537,15 @@ those of ``make targets`` (section 9.3), the C-model figures those of
   within 2^21 words. The tones meet the targets in sign mode (case h, 9.93
   dB below the optimum). On the gate every noise case at sixteen lanes
   misses in sign mode (2.50 to 12.23 dB above the optimum), with S 3738 to
-  9271 LSB rms from it (``make gate``).
-* Magnitude mode at sixteen lanes on tones. not measured
+  9271 LSB rms from it (``make gate``), and in magnitude mode every one but
+  noise over 0.40 to 0.48 (2.90 to 11.16 dB above).
+* Magnitude mode at sixteen lanes on tones. The low and high tones end 32.61
+  and 44.99 dB above the optimum (``make gate GATE_OPTIONS=--magnitude``),
+  with S 486 and 1530 LSB rms from it, against 9.35 and 5.32 dB below it in
+  sign mode. The magnitude step is proportional to e_s with the gain of the
+  alternating pattern, so a smooth skew pattern moves 26 times slower than
+  the alternating one, and the shift cannot go below 0. The RTL was not
+  measured on this case.
 * The 8-bit builds reduce the spur on noise over 0.02 to 0.08 by 3.35 dB on
   b2w8c14 (case i) against the 20 dB goal, while the residual lies 0.48 dB
   below the optimum. The least-squares bank of an 8-bit build is never 20 dB
@@ -1531,7 +1556,8 @@ those of ``make targets`` (section 9.3), the C-model figures those of
   bank's (verification plan). Three of them still fail (``make test``), with
   G or S of some lanes on the wrong side of a mismatch below the output's
   resolution. On the gate the reduction is 2.72 dB on b2w8c14 and 2.95 dB on
-  b16w8c14 in sign mode (``make gate``).
+  b16w8c14 in sign mode and 2.81 and 3.02 dB in magnitude mode
+  (``make gate``).
 * Within one block the coherent test cannot tell a DC alias from a converter
   offset. With offsets at the +-0.5% bound a tone at fs/LANES is caught only
   from -31.1 dBFS at eight lanes and -31.7 dBFS at sixteen lanes (section
