@@ -90,8 +90,8 @@ RTL targets      ``make targets``         no   design specification section 9.3,
                                                bandwidth case below
 long tests       ``make long-test``       no   ``long.list``, 228 top runs
 synthesis        ``make synth``           no   default build and b16w14c20
-coverage         ``make coverage``        yes  98.38% of lines, 97.13% of branches, 49 of
-                                               50 cover points hit (s_frozen missed, fails)
+coverage         ``make coverage``        yes  98.38% of lines, 97.13% of branches, 50 of
+                                               50 cover points hit
 layout           ``make pnr``             no   b2w8c14 laid out, routed-netlist
                                                equivalence, default build at gate level
 ===============  =======================  ===  ============================================
@@ -340,18 +340,14 @@ irq_causes     top    each interrupt cause alone, W1C at the edge that sets the 
 4. Cover points
 ===============
 
-The figures below were measured with ``make coverage`` over the 17 runs of
-``verilator.list`` that ran to the end. The two ``regmap`` runs stop at their
-first check, because the reset values of the gear words differ from those
-the testbench expects, and they leave no coverage data. ``make coverage``
-therefore fails at ``verilator-test``, and its merge and summary steps were
-run by hand on the other runs.
+The figures below were measured with ``make coverage`` over the 19 runs of
+``verilator.list`` on the final design.
 
 ========  ===  ======  ========  ======  ======
 Measure   Hit  Points  Excluded  Figure  Target
 ========  ===  ======  ========  ======  ======
-lines     469  478     121       98.1%   90%
-branches  398  410     92        97.1%   90%
+lines     485  493     126       98.4%   90%
+branches  406  418     108       97.1%   90%
 ========  ===  ======  ========  ======  ======
 
 The points still missed are listed below. ``make coverage`` writes them to
@@ -365,9 +361,8 @@ The points still missed are listed below. ``make coverage`` writes them to
   product issue (``chg_error_figures``).
 * The four-lane forms of the figures and of the all-lane sums, since no
   four-lane build is in the list (``chg_error_figures``, ``chg_stats``).
-* The holes of the gear and clamp windows in the address decode, the default
-  arms of the two statistics read-back selectors and the FREEZE write, which
-  only ``regmap`` makes (``chg_regs``).
+* The holes of the gear and clamp windows in the address decode and the
+  default arms of the two statistics read-back selectors (``chg_regs``).
 
 The cover points are cover properties named ``cp_`` and the point's name in
 ``dv/tb/chg_cover.sv``, bound into ``chg_tiadc``, ``chg_error`` and
