@@ -33,14 +33,10 @@ module chg_guard #(
 
   localparam logic [RUN_W-1:0] RUN_FULL = '1;
 
-  typedef logic signed [ERR_W-1:0] error_t;
   typedef logic signed [GRAD_W-1:0] grad_t;
 
-  function automatic logic [ERR_W-1:0] absolute(error_t value);
-    return value[ERR_W-1] ? ERR_W'(-value) : ERR_W'(value);
-  endfunction
-
-  function automatic logic [GRAD_W-1:0] grad_absolute(grad_t value);
+  // every error is sign-extended to the widest, e_b
+  function automatic logic [GRAD_W-1:0] absolute(grad_t value);
     return value[GRAD_W-1] ? GRAD_W'(-value) : GRAD_W'(value);
   endfunction
 
@@ -104,10 +100,10 @@ module chg_guard #(
   // e_s and e_b leave the metric in blocks where their field is frozen. The
   // errors are saturated symmetrically, so one lane's sum fits GW bits.
   always_ff @(posedge clk) begin
-    size_k <= absolute(err.e_k);
-    size_g <= absolute(err.e_g);
-    size_s <= block_s_freeze ? '0 : absolute(err.e_s);
-    size_b <= block_b_freeze ? '0 : grad_absolute(err.e_b);
+    size_k <= ERR_W'(absolute(GRAD_W'(err.e_k)));
+    size_g <= ERR_W'(absolute(GRAD_W'(err.e_g)));
+    size_s <= block_s_freeze ? '0 : ERR_W'(absolute(GRAD_W'(err.e_s)));
+    size_b <= block_b_freeze ? '0 : absolute(err.e_b);
     lane_sum <= (LANE_SUM_W'(size_k) + LANE_SUM_W'(size_g))
         + (LANE_SUM_W'(size_s) + LANE_SUM_W'(size_b));
   end
