@@ -202,22 +202,13 @@ module chg_error_pass2 #(
     end
   end
 
-  always_comb begin
-    if (skew_sum_q > E_LIMIT) begin
-      e_s = EW'(E_LIMIT);
-    end else if (skew_sum_q < -E_LIMIT) begin
-      e_s = EW'(-E_LIMIT);
-    end else begin
-      e_s = EW'(skew_sum_q);
-    end
-    if (grad_delay[B_DELAY] > G_LIMIT) begin
-      e_b = GW'(G_LIMIT);
-    end else if (grad_delay[B_DELAY] < -G_LIMIT) begin
-      e_b = GW'(-G_LIMIT);
-    end else begin
-      e_b = GW'(grad_delay[B_DELAY]);
-    end
-  end
+  function automatic logic signed [SUM_W-1:0] limit_sum(logic signed [SUM_W-1:0] value,
+                                                        logic signed [SUM_W-1:0] limit);
+    return (value > limit) ? limit : (value < -limit) ? -limit : value;
+  endfunction
+
+  assign e_s = EW'(limit_sum(skew_sum_q, E_LIMIT));
+  assign e_b = GW'(limit_sum(grad_delay[B_DELAY], G_LIMIT));
 
   // ==========================================================================
   // Assertions
