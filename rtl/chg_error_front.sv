@@ -104,16 +104,25 @@ module chg_error_front #(
   // F0 means of the lane issued in the next cycle and of its partners. The
   // snapshot holds from the snap_valid cycle on, so the means are shifted a
   // clock ahead of the issue and the products take F1 and F2.
+  // lane of the second mean of product index for lane, at far lag step
+  function automatic logic [LB-1:0] partner_of(logic [LB-1:0] lane, logic [LB-1:0] step, int index);
+    case (index)
+      C_OWN:   return lane;
+      C_NEXT:  return lane + LB'(1);
+      C_NEAR:  return lane + step - LB'(1);
+      C_FAR:   return lane + step;
+      default: return lane + step + LB'(1);
+    endcase
+  endfunction
+
   logic        [  LB-1:0] partner_lane[PRODUCTS];
   logic signed [MU_W-1:0] f0_mu;
   logic signed [MU_W-1:0] f0_partner  [PRODUCTS];
 
   always_comb begin
-    partner_lane[C_OWN]  = ahead_lane;
-    partner_lane[C_NEXT] = ahead_lane + LB'(1);
-    partner_lane[C_NEAR] = ahead_lane + far_step - LB'(1);
-    partner_lane[C_FAR]  = ahead_lane + far_step;
-    partner_lane[C_WIDE] = ahead_lane + far_step + LB'(1);
+    for (int index = 0; index < PRODUCTS; index++) begin
+      partner_lane[index] = partner_of(ahead_lane, far_step, index);
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -495,11 +504,9 @@ module chg_error_front #(
   raw_t                     check_raw;
 
   always_comb begin
-    check_partner[C_OWN]  = issue_lane;
-    check_partner[C_NEXT] = issue_lane + LB'(1);
-    check_partner[C_NEAR] = issue_lane + far_step - LB'(1);
-    check_partner[C_FAR]  = issue_lane + far_step;
-    check_partner[C_WIDE] = issue_lane + far_step + LB'(1);
+    for (int index = 0; index < PRODUCTS; index++) begin
+      check_partner[index] = partner_of(issue_lane, far_step, index);
+    end
     check_mu = MU_W'($signed(mean[issue_lane]) >>> mu_shift);
     for (int index = 0; index < PRODUCTS; index++) begin
       check_c[index] = C2_W'(SQUARE_W'(check_mu * MU_W'($signed(
