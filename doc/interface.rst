@@ -103,12 +103,14 @@ of reset and the per-block sequence is not running. A read returns the
 register contents of the acting cycle, and a write takes effect at the end of
 the acting cycle. ``pready`` is high in the next cycle, together with
 ``prdata`` and ``pslverr``, and the transfer ends there. The per-block
-sequence runs for 3*L + 35 cycles once per block, so a transfer waits at most
-3*L + 36 cycles.
+sequence runs for 3*L + 55 cycles once per block, so a transfer waits at most
+3*L + 56 cycles.
 
 ``pprot`` is ignored. A write must have ``pstrb`` equal to 4'b1111. Reserved
-bits read as zero and ignore writes. Signed fields narrower than 32 bits are
-sign-extended on read and take the low bits of ``pwdata`` on write.
+bits read as zero and ignore writes. The clamps and the bank fields, which
+are signed and narrower than 32 bits, are sign-extended on read and take the
+low bits of ``pwdata`` on write. LOW_POWER of QUAL is signed as well but
+reads as its own 6 bits, beside the other fields of the register.
 
 4.2 Errors
 ----------
@@ -294,6 +296,9 @@ FREEZE      12:8     B_SENS_SHIFT     4      B freeze, sensitivity outside the
 FREEZE      20:16    S_SENS_SHIFT     10     S freeze
 ==========  =======  ===============  =====  ===================================
 
+The four registers therefore read 0x06040604 (QUAL), 0x00000010
+(CLIP_LIMIT), 0x00400004 (GUARD) and 0x000A040A (FREEZE) after reset.
+
 The mean spread limit is absolute, so it must stay above the spread of the
 converter's own lane offsets. The reset value of 6 (1.56% of full scale)
 suits offsets within +-0.5% of full scale per lane. A converter with larger
@@ -476,7 +481,7 @@ IRQ_ENABLE written while a cause is set            irq follows from the next cyc
 low word read and snapshot load at one edge        the read and the holding register take the
                                                    old snapshot
 engine write and software write to the shadow      cannot meet (ownership)
-swap point during the per-block sequence           cannot meet, the sequence ends at least 50
+swap point during the per-block sequence           cannot meet, the sequence ends at least 14
                                                    cycles before the next block start
 two lanes                                          both outer samples of a lane are the other
                                                    lane, at the previous and next full-rate
