@@ -270,9 +270,9 @@ figures, verdict) and pass 2 (one lane's errors per step, streamed to the
 adaptation engine and the guard). The adaptation engine writes each lane of
 the shadow bank, if the block qualified, and signals done after the last
 lane, once per block whether or not it qualified. The guard then decides. The
-settings (QUAL, GUARD, FREEZE, the gears, MAGNITUDE and the clamps in force)
-are read during the sequence, so a write that acts by the end of cycle T+5
-applies to the block.
+settings (QUAL, CLIP_LIMIT, GUARD, FREEZE, the gears, MAGNITUDE and the
+clamps in force) are read during the sequence, so a write that acts by the
+end of cycle T+5 applies to the block.
 The sequence has a fixed length for each build. With ``snap_valid`` high in
 cycle T+5, the guard's decision is issued in cycle T+5+SEQ_LEN, where
 SEQ_LEN = 3*LANES + 55. The error former issues the verdict in cycle
@@ -1054,8 +1054,9 @@ sigma_c. The tracking gear used to hold q at the floor of the table above,
 where tau is several hundred blocks, so the error that acquisition left was
 not removed in time (G stayed about 460 LSB from the optimum in the default
 build after 2^21 and 2^23 words alike, -62 dBc). The tracking gear now
-starts at the acquisition floor (QINIT = QMAX = acquisition QMIN) and the
-step rule brings q down to the floor.
+starts K, G and S at their acquisition floors (QINIT = QMAX = acquisition
+QMIN) and B one above its floor, and the step rule brings q down to the
+tracking floor.
 
 e_s sees the skew of lane m through pr[m] - pr[m-1], which is the second
 difference of S across the lanes. A skew pattern of spatial frequency
