@@ -33,11 +33,12 @@ to it bit for bit. The converter model (``dv/convmodel``, NumPy and SciPy)
 draws the lane mismatch, writes quantized lane samples, fits the
 least-squares optimum bank and measures the interleaving spurs. ``gate.py``
 runs the model in closed loop on these samples. A case fails when an output
-word differs from the lane filter, when a B update goes against its rule, or
-when the residual spur lies more than 1.5 dB above the optimum (and, on noise
-from 0.02 to 0.08 of the full rate, falls by less than 20 dB). The coherent
-case must stay frozen and the cases with a preset B must move B toward the
-other lanes. ``rtl_targets.py`` applies the same targets to the RTL.
+word differs from the lane filter, when a B update goes against its rule
+(-sign(e_b), checked between lanes), or when it misses the targets of the
+design specification, section 9.2. The coherent case must stay frozen. Of
+the cases with a preset B, the low-band ones must hold B frozen and the
+wideband ones must move it toward the other lanes. ``rtl_targets.py``
+applies the same targets to the RTL.
 
 The bank swap and the clamps, one bank image per word and the widths of the
 statistics accumulators are proved with SymbiYosys (section 5). Mutants are one-line operator faults listed in
@@ -80,9 +81,8 @@ top tests        ``make top-test``        yes  ``regress.list``, 203 runs on six
                                                178 pass and 25 known failures
 Verilator tests  ``make verilator-test``  yes  ``verilator.list``, 15 top and 4 unit runs
 elaboration      ``make elab``            yes  synthesis elaboration check, six builds
-mutants          ``make mutants``         yes  35 rows, three proved equivalent, one
-                                               waived, kills not valid on the current
-                                               tests (fails)
+mutants          ``make mutants``         yes  34 rows, 31 killed, two proved
+                                               equivalent, one waived
 formal           ``make formal``          yes  three proofs, seven tasks (section 5)
 algorithm gate   ``make gate``            no   results in design specification section 9.2
 misadjustment    ``make misadjust``       no   results in design specification section 9.1
@@ -97,14 +97,17 @@ layout           ``make pnr``             no   b2w8c14 laid out, routed-netlist
 ===============  =======================  ===  ============================================
 
 The known failures of ``regress.list`` are six runs of ``bandwidth`` and
-four of ``g3_switch`` (B does not reach its least-squares value), twelve runs
-of ``outlier`` (the other lanes' mean passes delta/LANES + 1 LSB on the way
-in, or the outlier does not close a quarter of its distance) and three
-``loop`` runs of the 8-bit builds (G or S of some lanes against the sign of
-their mismatch). These are the results on the final design, and the ``bandwidth``, ``g3_switch`` and ``outlier`` runs are the checks of
-the revised bandwidth estimate. ``known_failures.list`` also names nine
-runs of ``long.list`` of the same tests. The ``tracking_long`` runs pass on every
-build, the two long runs of 2^25 words in tracking included.
+four of ``g3_switch`` (B, and with it G or K, ends away from its
+least-squares value), twelve runs of ``outlier`` (the other lanes' mean
+passes delta/LANES + 1 LSB on the way in, or the outlier does not close a
+quarter of its distance) and three ``loop`` runs of the 8-bit builds (G or S
+of some lanes against the sign of their mismatch). These are the results on
+the final design, and the ``bandwidth``, ``g3_switch`` and ``outlier`` runs
+are the checks of the revised bandwidth estimate. ``known_failures.list``
+also names nine runs of ``long.list``, of ``bandwidth``, ``g3_switch``,
+``outlier`` and ``r2_gain``. The ``tracking_long`` runs of ``regress.list``
+pass on every build. ``long.list``, with its two runs of 2^25 words in
+tracking, was not run on the final design.
 
 The table holds 34 rows, 18 of them in control logic. Ten rows left it
 because their lines are gone: M09, M14, M18, M19, M22 and M32 (the step rule,
@@ -129,12 +132,13 @@ M38    chg_error.sv         as M37, for the power sum
 For a survivor whose waiver begins with "equivalent", ``make mutants`` runs
 eqy with the SymbiYosys strategy on the module that holds the line, the
 original against the mutated copy at the default build, and only a PASS marks
-the row proved. The last run of the final design (``make mutants``, 2 min 2 s
-with ``JOBS=3``) killed 31 of the 34 rows, proved M37 and M38 equivalent
-(about 100 s of eqy each) and left M10 waived, one waiver against the limit
-of two. The proof of M10 on ``chg_regs`` did not end within 300 s when it was
-tried, so M10 is waived by its argument and no proof is run for it. The same
-proof step fails on M44, which is not equivalent, in 2 s.
+the row proved. The last run of the final design (``make mutants``, 3 min 10 s
+with ``JOBS=2`` on a shared machine) killed 31 of the 34 rows, proved M37 and
+M38 equivalent (about 2.5 min of eqy each, run side by side) and left M10
+waived, one waiver against the limit of two. The proof of M10 on ``chg_regs``
+did not end within 300 s when it was tried, so M10 is waived by its argument
+and no proof is run for it. The same proof step fails on M44, which is not
+equivalent, in 2 s.
 
 Case k of ``make targets`` has bandwidth mismatch alone, drawn within +-3% of
 the 0.5 fs front-end corner, on noise from 0 to 0.45 of the full rate at
@@ -144,15 +148,17 @@ is the median spur of the last quarter. The figures are given below.
 ==============================  =============================  ==========  ======
 Figure                          Result                         Target      Status
 ==============================  =============================  ==========  ======
-spur before / after / optimum   -54.2 / -59.0 / -61.8 dBc
-after against the optimum       2.82 dB above                  1.5 dB      missed
-within 1 dB of the steady spur  2.56M samples per lane         2^21        missed
+spur before / after / optimum   -54.2 / -58.3 / -61.8 dBc
+after against the optimum       3.45 dB above                  1.5 dB      missed
+within 1 dB of the steady spur  2.31M samples per lane         2^21        missed
 ==============================  =============================  ==========  ======
 
-These are the figures of the last run, on the final RTL. An earlier run,
-before the per-build gears and the last changes of the common-mode hold,
-ended 3.14 dB above the optimum and settled after 0.375M samples per lane
-on a steady level that fell only 0.4 dB over its last 6M words.
+These are the figures of the final design (design specification, section
+9.3). The former design, with B driven from D, ended 2.82 dB above the
+optimum after 2.56M samples per lane. An earlier run, before the per-build
+gears and the last changes of the common-mode hold, ended 3.14 dB above the
+optimum and settled after 0.375M samples per lane on a steady level that
+fell only 0.4 dB over its last 6M words.
 
 3. Tests
 ========
@@ -165,14 +171,16 @@ which the design review names the test.
 Test          Level  Builds      Checks                                                      Finding
 ============  =====  ==========  ==========================================================  =======
 test_model    model  model only  lane filter rounding (ties to even) and saturation, error   none
-                                 formulas, step exponent, latency, reset values and gear
-                                 words, APB errors, input events, guard state, first step,
-                                 block timing, commit landing
+                                 formulas, coherent spread test and the weakest caught
+                                 tones, step exponent and shift rule, common-mode hold,
+                                 latency, reset values and gear words, APB errors, input
+                                 events, guard state, first step, block timing, commit
+                                 landing
 chg_error_tb  unit   default,    500 snapshots (zero, DC, alternating, full scale, tiny,     R1, R2,
-                     b2w8c14,    huge, sparse, tones, noise) with random QUAL: verdict,      R11
-                     b4w14c20,   reasons, b_freeze, d_negative, the errors of each lane,
-                     b16w14c20
-                                 busy and decide timing, reset in mid-sequence
+                     b2w8c14,    huge, sparse, tones, white, low-band and colored noise)     R11, G1
+                     b4w14c20,   with random QUAL and FREEZE: verdict, reasons, b_freeze,
+                     b16w14c20   s_freeze, b_alt_hold, step shifts, the errors of each
+                                 lane, busy and decide timing, reset in mid-sequence
 chg_adapt_tb  unit   default,    500 random blocks with random gears, clamps, REVERT_COUNT   R4,
                      b2w8c14,    and MAGNITUDE: shadow writes, decision, gear, armed, bad    R12, S2
                      b16w14c20   run, reset in mid-sequence, the sign pattern + + - - at
@@ -245,10 +253,10 @@ tracking_long   default, b2w14c20,   mixed mismatch on colored noise from reset 
                                      each field within 1 LSB of its value at the last reset,
                                      commit or revert
 outlier         all                  one lane committed far from the others (K 4 LSB, G 1%, S and    R12,
-                                     B 0.2%), matched lanes, sign and magnitude mode: all-lane       G2
+                                     B 0.2%), matched lanes, sign and magnitude mode: all-lane       G1, G2
                                      mean held, the others' mean within delta/LANES + 1 LSB, the
                                      outlier closes a quarter of its distance in K, G and S
-g3_switch       default, b2w14c20,   tone at 3297/65536 of the full rate and -1 dBFS with gain,      G3
+g3_switch       default, b2w14c20,   tone at 3297/65536 of the full rate and -1 dBFS with gain,      G1, G3
                 b16w14c20            offset, skew and bandwidth mismatch for 172032 words, then
                                      noise from 0 to 0.45 at -16 dBFS for 337920 words, blocks of
                                      2^12, sign mode (and magnitude mode on the default build): B
@@ -476,10 +484,10 @@ chg_stats  chg_stats              b2w8c14         bitwuzla  k-induction (depth 4
                                                             1 cover reached
 =========  =====================  ==============  ========  =============================  =======
 
-Each property that is proved is also a concurrent assertion of its unit and
-runs in every simulation. A stale offset read in one lane, a swap away from
-the swap point and a lost carry in a power sum were each tried on a copy of
-the RTL and each failed its proof.
+Each property of a unit that is proved is also a concurrent assertion of the
+unit and runs in every simulation. A stale offset read in one lane, a swap
+away from the swap point and a lost carry in a power sum were each tried on a
+copy of the RTL and each failed its proof.
 
 5.1 Bank swap and clamps
 ------------------------
@@ -560,9 +568,9 @@ the framer guarantees and ``a_window_length`` checks in simulation.
 
 The property ``f_accumulators_bounded`` is the inductive bound: every lane's
 mean and alternating sums lie within the word count times 2^(W-1), its power,
-pair and lag sums within the count times 2^(2W-2), the two cross sums within
-the count times (LANES-1) 2^(2W-2), and the clip and saturation counts at or
-below the count. ``f_bound_fits`` states that the bound at 2^24 words lies
+pair, lag and far sums within the count times 2^(2W-2), near_sum and wide_sum
+within LANES times that product bound, and the clip and saturation counts at
+or below the count. ``f_bound_fits`` states that the bound at 2^24 words lies
 inside every accumulator, so a sum that keeps to the bound never wraps. The
 proof uses the split sums as built, each joined with its pending carry. It
 runs on bitwuzla, because yices had not closed the induction step after 8
@@ -577,16 +585,18 @@ width formulas and on these two assertions, which run on all six builds in
 6. Review findings
 ==================
 
-The findings of the design review and the test or run that covers each are
-listed below. "In CI" means the test is in ``regress.list`` or ``unit.list``.
+The findings R1 to R13, S1 to S4 and G1 to G7 of the design review are listed
+below with the test or run that covers each. The design review gives the
+covering test of every other finding. "In CI" means the test is in
+``regress.list`` or ``unit.list``.
 
 =====  ===============================================================  ===========================
 Id     Covering test or run                                             State
 =====  ===============================================================  ===========================
-R1     ``make gate`` (K, G and S reach their least-squares values, B    unit and top in CI (top
-       where D is above its threshold, B sign cases unresolved within   test a known failure),
-       2^21 words), ``chg_error_tb`` (eB bit for bit), ``bandwidth``    gate not in CI
-       (B to its least-squares value, K, G and S held)
+R1     ``bandwidth`` (B to its least-squares value, K, G and S held),   open, top in CI and failing
+       ``chg_error_tb`` (e_b bit for bit), ``make gate`` cases bw28     on every build (known
+       and bw45                                                         failures), unit in CI, gate
+                                                                        not in CI and missed
 R2     ``r2_gain`` and the error checks of ``chg_error_tb``             in CI
 R3     ``make gate`` single tone, spur at or below the optimum          not in CI
 R4     ``chg_adapt_tb``, the + + - - pattern settles with UP_RUN 3      in CI
@@ -595,23 +605,30 @@ R6     ``tones``, fs/16 with fs/8 at 8 lanes and DC with fs/16          in CI
 R7     ``r7_saturation``, a saturating bank adapts away                 in CI
 R8     ``r8_offset``, worst-case offsets converge with no revert        in CI
 R9     ``r9_revert``, a revert in each gear with the default bounds     in CI
-R10    ``make gate`` at 2, 8 and 16 lanes, B follows the sign of D      not in CI
-R11    ``make gate`` level sweep and ``chg_error_tb``                   unit in CI, gate not in CI
+R10    ``make gate`` at 2, 8 and 16 lanes, every B update follows       not in CI
+       -sign(e_b) between lanes
+R11    ``make gate`` level sweep (coefficient spur flat over the        unit in CI, gate not in CI
+       level) and ``chg_error_tb``
 R12    ``chg_adapt_tb``, negative targets held with leakage,            unit and top in CI (outlier
        ``tracking_long`` (common mode held) and ``outlier``             runs known failures)
 R13    ``r13_clamp`` and ``make formal`` (proved at b2w8c14)            in CI
 S1     ``s1_coherent`` and the coherent case of ``make gate``           top in CI, gate not in CI
-S2     ``chg_adapt_tb`` (B negated by the sign of D), ``make gate``     unit in CI, gate not in CI
-S3     ``make gate`` flat-noise case measures the miss (about 3 dB)     open, known issue
+S2     ``chg_adapt_tb`` (B moves by -sign(e_b), against the model),     unit in CI, gate not in CI
+       ``make gate`` (B rule between lanes)
+S3     ``make gate`` case flat373-8 and ``make targets`` case l         open, known issue, not in
+       measure the miss (2.79 and 2.54 dB above the optimum)            CI
 S4     ``block_edges``, an update replaces a shadow write made on the   in CI
        start edge of the first enabled block
-G1     ``make misadjust`` and ``make gate GATE_OPTIONS=--magnitude``,   gate not in CI, top in CI
-       ``outlier`` and ``g3_switch`` in magnitude mode                  (known failures)
+G1     ``make misadjust`` and ``make gate GATE_OPTIONS=--magnitude``,   unit in CI, top in CI
+       ``chg_error_tb`` (step shifts), ``outlier`` and ``g3_switch``    (known failures), gate not
+       in magnitude mode                                                in CI, misadjust not run
+                                                                        on the final design
 G2     ``outlier`` on every build in sign and magnitude mode            in CI (known failures)
 G3     ``g3_switch`` (B held on the tone, G and B at the least-squares  in CI (known failures)
        values of the noise) and the B-frozen counts of ``make gate``
-G4     ``make gate`` cases 0.15 to 0.35 and white noise, ``g4_drift``   not in CI
+G4     ``make gate`` cases mid and white (B-frozen and alternating      not in CI, g4_drift not run
+       hold counts reported, not checked), ``g4_drift``                 on the final design
 G5     ``make gate`` at two lanes in both modes                         not in CI
 G6     ``g6_gap`` at b2w8c14 and b2w14c20                               in CI
-G7     ``make gate``, 14-bit low-band case                              not in CI
+G7     ``make gate``, 14-bit low-band case low14-2                      not in CI
 =====  ===============================================================  ===========================
