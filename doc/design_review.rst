@@ -14,16 +14,18 @@ The architecture plan was reviewed for faults in ordinary operation, at
 limits, at errors and mode changes, and against its budgets (R1 to R13). A
 second review of the plan worked four further cases (S1 to S4). Later changes
 of the architecture were each read by a reviewer who had not written them:
-the magnitude-mode shift and the common-mode hold (S5, S6 and the A rows) and
+the magnitude-mode shift and the common-mode hold (S5 to S11) and
 the far statistic with its second bandwidth estimate (B1 to B6 found while it
 was designed, B7 to B9 by its review). The review of the revised bandwidth
 estimate, which drives every field by the gradient of the lane-to-lane error,
 found G1 to G7, the review of the forms that took it found H1 to H7, and
 the review of the B weights net of G found J1 to J4, each worked on the C
-model and the gate. Every finding, its fix and the test or
-run that covers it are listed below. The severity is high where the fault
-corrupts data or stops calibration, and medium where it degrades a figure or
-needs an unusual sequence.
+model and the gate. Every finding, its fix and the test or run that covers
+it are listed below. Where a later change replaced a fix, the row says so,
+and the last column names the tests and runs of the final design with their
+state. The severity is high where the fault corrupts data or stops
+calibration, medium where it degrades a figure or needs an unusual sequence,
+and low where only the text or a branch that never acts is wrong.
 
 .. list-table::
    :header-rows: 1
@@ -39,8 +41,11 @@ needs an unusual sequence.
        pair sum, after which a symmetric pair error is zero for any B.
      - high
      - B is driven by the lane's own lag product net of its gain part, with
-       the sign of the sensitivity D, and freezes when D is small.
-     - ``make gate``: K, G and S reach their least-squares values on every default-build case and B wherever D is above its threshold (section 9.2 of the design specification); the B sign cases do not resolve within 2^21 words (known issue). ``chg_error_tb`` checks eB bit for bit. ``bandwidth`` (top level, lanes differing only in the symmetric outer tap, enabled from reset): B of every lane must reach its least-squares value against the lane mean while K, G and S stay there; it fails on the current design and is listed in the known failures.
+       the sign of the sensitivity D, and freezes when D is small. Replaced
+       by the revised bandwidth estimate (G1 to G7), which drives B by its
+       gradient over the power, pair and far sums, net of G (design
+       specification, section 5.3.6).
+     - ``bandwidth`` (top level, lanes differing only in the symmetric outer tap, enabled from reset): B of every lane must reach its least-squares value against the lane mean while K, G and S stay there. It fails on every build and is listed in the known failures. ``chg_error_tb`` checks e_b bit for bit against the model. ``make gate`` cases bw28 and bw45 miss at every lane count (design specification, section 10). The finding is not closed.
    * - R2
      - Normalized errors without fraction bits give 0 or -1 for a 1% gain
        error, so zero-sum errors ratchet every field one way.
@@ -100,20 +105,22 @@ needs an unusual sequence.
        16 lanes on noise over 0.02 to 0.08 fs, and never freezes on a tone.
      - high
      - Sign and freeze come from D, formed by cross-multiplication.
-     - ``make gate`` at 2, 8 and 16 lanes on noise 0.02 to 0.08 and 0 to 0.05 of the full rate; every B update followed the sign of D; B frozen on every single tone.
+       Replaced by the revised bandwidth estimate: B moves by -sign(e_b)
+       and freezes on the tests of G3 and G4.
+     - ``make gate`` at 2, 8 and 16 lanes: every B update must follow -sign(e_b) between lanes, and a case with one against it fails. B is held on every single tone (design specification, section 9.2).
    * - R11
      - A ratio formed by the leading-one shift is off by a factor in [1, 2)
        and leaves a G term in the bandwidth error.
      - high
      - The bandwidth error is formed by cross-multiplication of normalized
        factors, so its sign is exact.
-     - ``make gate`` level sweep (c from 1.04 to 1.93) converges at every level; ``chg_error_tb``.
+     - ``make gate`` level sweep (c from 1.04 to 1.93): the coefficient spur stays within -61.9 to -62.9 dBc from -20 dBFS up, while the excess passes 1.5 dB from c = 1.53 in sign mode (design specification, sections 9.2 and 10). ``chg_error_tb`` checks the errors bit for bit.
    * - R12
      - Leakage by (c - nominal) >> LEAK_SHIFT floors, so negative
        coefficients creep up and the common mode drifts.
      - medium
      - Leakage by magnitude, c - sign(c) * (abs(c) >> LEAK_SHIFT).
-     - ``chg_adapt_tb``: negative targets held at the smallest step with leakage. ``tracking_long`` (2^25 words in tracking on the long list, a shorter run in CI) checks after every update that the all-lane mean of each field stays within 1 LSB, and ``outlier`` that the other lanes do not follow one lane committed far from them.
+     - ``chg_adapt_tb``: negative targets held at the smallest step with leakage. ``tracking_long`` (2^25 words in tracking on the long list, a shorter run in CI) checks after every update that the all-lane mean of each field stays within 1 LSB, and ``outlier`` that the other lanes do not follow one lane committed far from them. ``outlier`` fails on every build and is listed in the known failures.
    * - R13
      - Narrowing a clamp while software owns the shadow leaves the banks
        outside the new clamps.
@@ -132,19 +139,19 @@ needs an unusual sequence.
      - The bandwidth increment sign(eB) * sign(D) raises a B that is too
        high, so the bandwidth loop is positive feedback.
      - high
-     - The increment of B is -sign(eB) * sign(D).
-     - ``chg_adapt_tb`` (B negated by the sign of D) and ``make gate`` (every B update followed the corrected rule).
+     - The increment of B is -sign(eB) * sign(D). With D removed (R1), B
+       moves by -sign(e_b).
+     - ``chg_adapt_tb`` (every shadow write, B included, against the model) and ``make gate`` (every B update follows -sign(e_b) between lanes).
    * - S3
      - For flat noise from 0 to 0.373 fs at 8 lanes D is zero, B freezes and
        the residual spur misses the 3-tap optimum by about 5 dB.
      - medium
-     - Not fixed. A second B estimate from far[m], the product at lag 2, 3
-       or 4 taken in turn, was designed and evaluated in the C model
-       (design specification, sections 5.3.1 and 9.4), but its review found
-       B7 to B9 and it missed the target on these inputs too, so the engine
-       still drives B from D alone. Listed as a known issue.
-     - ``make gate`` flat-noise cases measure the miss; ``gate.py --far``
-       runs the model option.
+     - Not fixed. A second B estimate from far[m] was designed (B1 to B9)
+       and then replaced by the revised bandwidth estimate (G1 to G7), which
+       still misses on these inputs, because the zero point of the errors
+       is not the least-squares bank there. Listed in the design
+       specification, section 10.
+     - ``make gate`` case flat373-8 (2.79 dB above the optimum in sign mode) and ``make targets`` case l (2.54 dB) measure the miss. Not closed.
    * - S4
      - Uncommitted software values in the shadow bank go live when
        adaptation is enabled, if updates start from the shadow.
@@ -160,7 +167,7 @@ needs an unusual sequence.
      - In magnitude mode q is a right shift of the error with its own bounds
        per gear (GEAR word 0x1C), whose minimum keeps the gain below one on
        every input (design specification, section 9.1).
-     - ``loop``, ``r2_gain`` and ``r8_offset`` with ``+magnitude=1`` in the regression and long lists, ``chg_adapt_tb`` (shift rule against the model) and ``make misadjust`` (both modes).
+     - ``loop`` with ``+magnitude=1`` in ``regress.list``, and ``loop``, ``r2_gain`` and ``r8_offset`` with ``+magnitude=1`` in ``long.list``. ``chg_adapt_tb`` (shift rule against the model). ``make misadjust`` (both modes), which was not run on the final design.
    * - S6
      - With leakage off the all-lane mean of each field is not observed, so
        it random-walks in sign mode and one outlying lane drags the mean of
@@ -181,7 +188,7 @@ needs an unusual sequence.
        mean 364.6 LSB against 132.1 in ``outlier`` thistle), so the bound is
        kept and the miss is stated as a limitation (design specification,
        section 10).
-     - ``make gate GATE_OPTIONS=--magnitude`` measures the miss (tone-8, tone-2 and band-8 fail). Still open and listed as a known issue.
+     - ``make gate GATE_OPTIONS=--magnitude``. On the final design tone-8, tone-2 and band-8 meet the targets, and the tones at sixteen lanes miss (tone-16 and tonehigh-16, S 486 and 1530 LSB rms from the optimum, design specification, section 10).
    * - S8
      - The gate's B-rule check compared the bank after the hold pass with
        the sign of e_b, so the hold's shift of every lane was counted
@@ -190,7 +197,7 @@ needs an unusual sequence.
      - The check is made between lanes, which the hold moves alike: every
        lane that should rise must change by more than every lane that
        should fall.
-     - ``make gate``: low-8 passes with 631 of 631 B updates following the rule.
+     - ``make gate``, every case: a B update against the rule between lanes fails the case.
    * - S9
      - A lane held at its clamp makes the hold cancel most of the other
        lanes' moves, so they follow about LANES times slower (470 blocks
@@ -199,7 +206,7 @@ needs an unusual sequence.
      - medium
      - A field of which a clamp limited any lane in pass 2 is not corrected
        in that block and keeps its carry (section 6.5).
-     - ``chg_adapt_tb`` clamped lane: the other lanes settle within 16 x LANES + 32 blocks in both modes (58 blocks at eight lanes and 117 at sixteen in magnitude mode).
+     - ``chg_adapt_tb`` clamped lane: the other lanes settle within 16 x LANES + 32 blocks in both modes (44 blocks at eight lanes and 95 at sixteen in magnitude mode in the last ``make unit-test``).
    * - S10
      - A revert loaded the last-good bank and cleared the carry, so each
        revert moved the held lane sum by up to LANES/2 and repeated reverts
@@ -211,7 +218,8 @@ needs an unusual sequence.
    * - S11
      - Magnitude mode set after reset without a commit starts each field
        from the reset QINIT brought within the shift bounds, not from
-       SHIFT_MIN, so the first K and G steps are up to 8 times smaller.
+       SHIFT_MIN, so on the default build the first steps are up to 8 times
+       (K) and 128 times (G, S and B) smaller.
      - medium
      - The reset start is specified (section 6.4). A reload at SHIFT_MIN on
        a change of MAGNITUDE let G of an outlying lane overshoot (other
@@ -223,9 +231,9 @@ needs an unusual sequence.
        correlation is zero, so B would stay frozen there.
      - medium
      - The far lag steps through 2, 3 and 4, and lag 3 observes B on such
-       bands.
-     - ``make gate`` case mid at 8 and 16 lanes: the far estimate is
-       selected on the lag 3 blocks.
+       bands. The engine now alternates lags 2 and 3 (B2) and takes lag 4
+       only in wide_sum.
+     - ``make gate`` cases mid-8 and mid-16, where B moves in the lag-3 blocks (H2). Both miss (design specification, section 10).
    * - B2
      - The forward and backward products of lane m at lag d weight lanes
        m - d and m + d with half the weight of lane m, so B patterns with
@@ -233,8 +241,7 @@ needs an unusual sequence.
        d = 2, and the alternating pattern for d = 3.
      - medium
      - Lags 2 and 3 alternate, so no pattern is missed by both.
-     - ``make gate`` at 8 and 16 lanes on flat373 (both lags selected in
-       turn).
+     - Every top-level test compares the far lag and the far sums with the model at each snapshot, and the cover points far_lag_2 and far_lag_3 are hit. ``make gate`` runs flat373 at 8 and 16 lanes.
    * - B3
      - D_far needs the correlation at lag d - 1 or d + 1, which the window
        of lag d does not measure.
@@ -242,8 +249,9 @@ needs an unusual sequence.
      - The error former holds the lane-averaged far sum of the last
        qualified block of each lag with its block length, rescales it by
        the change of n and forms D_far only when the held values are valid.
-     - ``test_model`` far cases (estimate not formed without H[3], sign of
-       D_far, freeze below the threshold, unused at two lanes).
+       Replaced: each window measures the all-lane sums at lags d - 1 and
+       d + 1 itself (near_sum and wide_sum), and nothing is held.
+     - Every top-level test compares near_sum and wide_sum with the model at each snapshot, and ``chg_error_tb`` checks the errors formed from them.
    * - B4
      - The far error is noisy: on flat noise from 0 to 0.373 fs at 8 lanes
        its per-block signal-to-noise ratio at 2^14 words is estimated at
@@ -251,53 +259,51 @@ needs an unusual sequence.
        least-squares value, and the skew error is as noisy.
      - medium
      - None yet. Listed as a known issue.
-     - ``make gate`` case flat373-8 measures the miss (3.2 dB above the
-       optimum) and the spur left by each field.
+     - ``make gate`` case flat373-8 measures the miss (2.79 dB above the
+       optimum in sign mode on the final design) and the spur left by each
+       field.
    * - B5
      - With the reset B step bounds (at most 8 LSB per block) B cannot cross
        its range within 2^21 words, so a second estimate alone does not make
        B converge.
      - medium
-     - Proposed B step bounds 4, 10, 8 in acquisition and 3 in tracking,
-       used by ``make gate``; the reset values are not changed yet.
-     - ``make gate`` bandwidth cases: within 1 dB of the steady state in
-       0.60M to 1.09M words at 2 and 8 lanes.
+     - Wider B step bounds. The reset bounds of B are now 2, 11 and 7 in
+       acquisition and 0, 3 and 3 in tracking on the default build
+       (interface specification, section 5.9), and ``make gate`` runs with
+       the reset gears.
+     - ``make gate`` bandwidth cases bw28 and bw45: within 1 dB of the steady state in 0.13M to 1.34M words at 2 and 8 lanes in sign mode on the final design, with the excess above the target (design specification, section 9.2).
    * - B6
      - Where the input's own B sensitivity D1 is small but D_far is not
        (noise from 0.40 to 0.48 fs) B is driven in a direction the spur
        hardly sees and wanders.
      - medium
      - None yet. Listed as a known issue.
-     - ``make gate`` case high-16 (B 30,554 LSB from the least-squares value,
-       spur cost 0.98 dB).
+     - ``make gate`` case high-16 (on the final design B 10,156 LSB rms from
+       its least-squares value and 2.50 dB above the optimum in sign mode).
    * - B7
      - The far error of lane m keeps a term in the skew of lanes m - d and
        m + d, so once S settles B steps away from its optimum on some lane
        patterns (8 lanes, noise 0.15 to 0.35 fs, lag 3, B = 500 cos(pi m/4)
        LSB: B moves away in 6 of 6 lanes).
      - high
-     - The engine does not use the far estimate. It stays a C-model option
-       (design specification, section 9.4) until the neighbour skew is
-       cancelled by cross-multiplication with the pair sums from lane m - d
-       to m + d - 1.
-     - ``make gate`` drives B from D alone, as the RTL does; the model option
-       is run by ``gate.py --far``.
+     - The engine does not use this far error. The revised bandwidth
+       estimate drives S and B by the gradient of the power, pair and far
+       sums instead (G1 to G7).
+     - Not covered by a test of its own. ``make gate`` cases mid-8 and mid-16 run the band and miss (design specification, section 10).
    * - B8
      - On bands symmetric about fs/4 (noise 0.15 to 0.35 fs at 8 lanes) the
        alternating B pattern gives zero error at every lag, although the
        least-squares fit places B well, and lag-3 blocks let it drift.
      - medium
-     - Not used by the engine (B7). A limit of blind estimation on such
-       bands, stated in section 9.4.
-     - ``gate.py --far`` case mid-8.
+     - The hold pass removes the alternating component of B's changes in
+       every lag-3 block (G4, H5, design specification, section 6.5).
+     - ``chg_adapt_tb`` (alternating hold against the model) and ``make gate`` case mid-8, which misses (design specification, section 10).
    * - B9
      - Held far sums from an earlier input, or from before adaptation was
        disabled, unfreeze B on the first blocks of a single tone.
      - medium
-     - Not used by the engine (B7). A held sum must expire after two blocks
-       and clear on any unqualified block, enable, commit or revert before
-       the estimate can be used.
-     - Not covered, because the engine does not use the held sums.
+     - The engine holds no far sum (B3), so the case cannot arise.
+     - Not covered, because no held sum exists.
    * - G1
      - The magnitude-mode increment scaled by the field's own normalizer h
        ignores the coupling to neighbouring lanes and other fields. An
@@ -309,11 +315,15 @@ needs an unusual sequence.
      - The normalizer h' is the Gershgorin row sum of the block's normal
        matrix (own weights and the absolute coupling to the neighbouring
        lanes and the other fields), and the shift is q + L(h') + 1. The
-       misadjustment is predicted from the gain of each pattern.
-     - ``make misadjust`` and ``make gate GATE_OPTIONS=--magnitude`` on the
-       tone and on noise 0 to 0.05 fs at 8 and 16 lanes, the error-former
-       unit bench for h'. ``outlier`` and ``g3_switch`` in magnitude mode at
-       top level.
+       misadjustment is predicted from the gain of each pattern. In the
+       final design the magnitude-mode step of G, S and B is trunc(abs(e),
+       q' + r), with r_B = L(h'(B)) - C and r_S from the row bound s_row
+       (design specification, section 5.3.4).
+     - ``make gate GATE_OPTIONS=--magnitude`` on the tone and on noise 0 to
+       0.05 fs at 8 and 16 lanes. ``chg_error_tb`` checks the step shifts
+       against the model. ``outlier`` and ``g3_switch`` in magnitude mode at
+       top level, which fail and are listed in the known failures. ``make
+       misadjust``, which was not run on the final design.
    * - G2
      - The sign-mode cap at abs(g) >> L(h) lets two lanes pass each other,
        because each lane's gradient also counts its neighbour's distance and
@@ -321,9 +331,12 @@ needs an unusual sequence.
        4194 LSB both lanes move 4096 LSB, the difference goes to -3998 LSB
        and the other lane moves twice its bound of 2098 LSB.
      - high
-     - The cap is abs(g) >> (L(h') + 1).
-     - ``outlier`` on every build in sign and magnitude mode (top level,
-       ``regress.list``).
+     - The cap is abs(g) >> (L(h') + 1). In the final design the sign-mode
+       step is 2^min(q', Lz(trunc(abs(e), r))), and the cap of S never goes
+       below 2^QINIT (H1, design specification, section 6.2).
+     - ``chg_adapt_tb`` (closing lanes, no pair passes in one block).
+       ``outlier`` on every build in sign and magnitude mode (top level,
+       ``regress.list``), which fails and is listed in the known failures.
    * - G3
      - A per-field normalizer cannot see that B acts like G. On a single
        tone every statistic sees B as 2 cos(w) times G, the fit is singular,
@@ -337,8 +350,9 @@ needs an unusual sequence.
        and 0.03 to 0.42 on the wideband cases.
      - ``g3_switch`` (top level): tone at 3297/65536 fs and -1 dBFS, then
        noise 0 to 0.45 fs at -16 dBFS. B must hold on the tone, and G and B
-       must reach the least-squares values of the noise. The B-frozen counts
-       of ``make gate`` on tones.
+       must reach the least-squares values of the noise. It fails on every
+       build where it runs and is listed in the known failures. The B-frozen
+       counts of ``make gate`` on tones.
    * - G4
      - On noise 0.15 to 0.35 fs at lag 2, R(1) = R(3) = 0, so B is seen only
        through the pair sums that it shares with S and is not frozen. A skew
@@ -349,10 +363,11 @@ needs an unusual sequence.
      - B also freezes when 16 R(1)^2 + 2 (R(d-1) + R(d+1))^2 is small. The
        common-mode hold removes the alternating component of B's increments
        in lag-3 blocks and in lag-2 blocks where 16 R(1)^2 + 4 (R(1) +
-       R(3))^2 is small.
-     - ``make gate`` cases 0.15 to 0.35 fs and white noise with B's
-       alternating component checked. ``g4_drift`` (``long.list``): tracking
-       on noise 0.15 to 0.35 fs with the drift of B bounded.
+       R(3))^2 is small. The lag-2 branch was removed later (H5).
+     - ``make gate`` cases mid and white, which report the B-frozen and
+       alternating-hold counts without a check of their own. ``g4_drift``
+       (``long.list``): tracking on noise 0.15 to 0.35 fs with the drift of
+       B bounded, not run on the final design.
    * - G5
      - At two lanes h counts weights whose errors are always zero, so the
        real loop gain is 0.21 to 0.49 of the design value, and on noise 0 to
@@ -378,7 +393,7 @@ needs an unusual sequence.
      - medium
      - Per-field thresholds set from the model, starting near 2^-10 of
        P^2, and a 14-bit low-band gate case.
-     - ``make gate``, 14-bit low-band case.
+     - ``make gate``, 14-bit low-band case low14-2.
    * - H1
      - The sign-mode step cap of S is sized for the alternating skew
        pattern, so a smooth pattern is capped far below its correction (2 to
@@ -391,8 +406,9 @@ needs an unusual sequence.
        above the initial step are capped. The two-lane case of G2 still
        cannot pass.
      - ``make gate`` cases tone-16, tonehigh-16 and tonehigh-8 in sign mode
-       (now 9.4, 5.3 and 13.0 dB below the optimum). ``outlier`` on
-       b2w14c20 (top level).
+       (now 9.4, 5.3 and 13.0 dB below the optimum). ``chg_adapt_tb`` (S
+       floor and closing lanes). ``outlier`` on b2w14c20 (top level), which
+       fails and is listed in the known failures.
    * - H2
      - On noise 0.15 to 0.35 fs the converter front end tilts the band
        (R(1) = 0.0315 R(0)), so the B sensitivity test at 2^-10 of P^2 never
@@ -402,11 +418,12 @@ needs an unusual sequence.
      - high
      - B_SENS_SHIFT resets to 4, which freezes B in the lag-2 blocks of that
        band. B still moves in the lag-3 blocks, where the far sums see it
-       through the tilt alone, and ends 446 LSB rms (sign) and 96 LSB
-       (magnitude) from its least-squares value at eight lanes. Listed in
-       the design specification, section 10.
+       through the tilt alone, and on the final design ends 216 LSB rms
+       (sign) and 37 LSB (magnitude) from its least-squares value at eight
+       lanes. Listed in the design specification, section 10.
      - ``make gate`` cases midfit-8 and midfit-16, B within 64 and 256 LSB
-       rms of its least-squares value (both fail, listed).
+       rms of its least-squares value. Both fail in sign mode, and midfit-8
+       meets in magnitude mode (design specification, section 9.2).
    * - H3
      - Cases of the gate list missed 1.5 dB with the first revised forms:
        noise 0.15 to 0.35 fs (+4.86 dB at eight lanes, +9.83 dB at sixteen),
