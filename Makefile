@@ -95,13 +95,14 @@ synth:
 	@python3 scripts/synth_summary.py $(SYNTH_DIR)
 
 # ----------------------------------------------------------------------------
-# Layout of one build, equivalence and gate-level test (outside ci)
+# Layout of the default build, equivalence and gate-level test (outside ci)
 # ----------------------------------------------------------------------------
 
-PNR_BUILD    := b2w8c14
+PNR_BUILD    := default
 PNR_DIR      := $(BUILD_DIR)/pnr
 PNR_FLOW     := $(PNR_DIR)/flow
-PNR_STAGE    := asap7/$(TOP)_$(PNR_BUILD)/base
+PNR_STAGE    := asap7/$(TOP)/base
+PNR_NETLIST  := $(PNR_DIR)/synth/$(TOP).v
 GATE_LIST    := dv/gate/gate.f
 GATE_TEST    := random
 GATE_SEED    := velvet
@@ -111,7 +112,7 @@ pnr:
 	rm -rf $(PNR_DIR)
 	mkdir -p $(PNR_DIR)/synth $(PNR_FLOW) $(PNR_DIR)/equiv/in $(PNR_DIR)/gate
 	$(call pnr_synth,$(RTL_LIST),$(TOP),syn/chg_tiadc.sdc,$(PNR_DIR)/synth,CHG_BUILD=$(call cfg_of,$(PNR_BUILD)))
-	$(call pnr_flow,pnr/config.mk,$(PNR_DIR)/synth/$(TOP).v,$(PNR_FLOW))
+	$(call pnr_flow,pnr/config.mk,$(PNR_NETLIST),$(PNR_FLOW))
 
 # routed netlist against the RTL
 	$(call equiv_ref,$(RTL_LIST),$(TOP),$(PNR_DIR)/equiv/in/ref.v,CHG_BUILD=$(call cfg_of,$(PNR_BUILD)))
@@ -119,10 +120,8 @@ pnr:
 	cp -r $(PNR_DIR)/synth/stages $(PNR_DIR)/equiv/in/stages
 	$(call equiv_run,$(PNR_DIR)/equiv,$(TOP))
 
-# default build netlist in the top-level testbench
-	$(call synth_run,$(RTL_LIST),$(TOP),syn/chg_tiadc.sdc,$(PNR_DIR)/gate/synth,CHG_BUILD=CFG_DEFAULT) \
-	  > $(PNR_DIR)/gate/synth.log 2>&1
-	sed 's/^module $(TOP)(/module $(TOP)_netlist(/' $(PNR_DIR)/gate/synth/$(TOP).v > $(PNR_DIR)/gate/netlist.v
+# synthesized netlist in the top-level testbench
+	sed 's/^module $(TOP)(/module $(TOP)_netlist(/' $(PNR_NETLIST) > $(PNR_DIR)/gate/netlist.v
 	$(call gate_sim,$(GATE_LIST),$(PNR_DIR)/gate/netlist.v,$(MODEL_SRC),$(shell python3 -c \
 	  'import zlib; print(zlib.crc32(b"$(GATE_SEED)") & 0x7FFFFFFF)'),$(call sim_define,CHG_GATE_LEVEL) \
 	  +test=$(GATE_TEST) +seed_name=$(GATE_SEED) $(GATE_ARGS)) > $(PNR_DIR)/gate/gate.log 2>&1; \

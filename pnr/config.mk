@@ -1,10 +1,9 @@
 # ============================================================================
-# config.mk : ASAP7 layout of the b2w8c14 build
+# config.mk : ASAP7 layout of the default build
 # ============================================================================
 
 export PLATFORM          = asap7
 export DESIGN_NAME       = chg_tiadc
-export DESIGN_NICKNAME   = chg_tiadc_b2w8c14
 
 export SDC_FILE          = $(dir $(DESIGN_CONFIG))chg_tiadc.sdc
 
@@ -21,7 +20,7 @@ export BC_LIB_FILES      = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Floorplan and placement
 # ----------------------------------------------------------------------------
 
-export CORE_UTILIZATION  = 45
+export CORE_UTILIZATION  = 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.60
@@ -33,6 +32,6 @@ export PLACE_DENSITY     = 0.60
 # hold repair aims at 10 ps over zero
 export HOLD_SLACK_MARGIN  ?= 10
 export SETUP_SLACK_MARGIN ?= 0
-export NUM_CORES          ?= 2
+export NUM_CORES          ?= 4
 
 export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))corner_report.tcl
