@@ -39,7 +39,7 @@ pnr_synth     = $(SYN_BIN) --top $(2) $(addprefix --lib ,$(ASAP7_SLOW_LIBS)) \
 # $(call pnr_flow,CONFIG,NETLIST,WORK_DIR)
 pnr_flow      = cd $(3) && $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
                 DESIGN_CONFIG=$(abspath $(1)) WORK_HOME=$(abspath $(3)) OPENROAD_EXE=$(PNR_BIN) \
-                SYNTH_NETLIST_FILES=$(abspath $(2)) NUM_CORES=2 > $(abspath $(3))/flow.log 2>&1
+                SYNTH_NETLIST_FILES=$(abspath $(2)) > $(abspath $(3))/flow.log 2>&1
 
 # ----------------------------------------------------------------------------
 # Equivalence (eqcheck)
