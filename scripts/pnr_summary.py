@@ -166,7 +166,7 @@ def main():
 
     cells = int(figures["cells"] - figures["taps"])
     area = figures["area"] - figures["tap_area"]
-    print(f"cells              {cells} (fill and tap cells left out)")
+    print(f"cells              {cells} after routing (fill and tap cells left out)")
     print(f"area               {area:.1f} um2 in a core of {figures['core']:.1f} um2 "
           f"({100 * figures['utilization']:.1f} % with taps)")
     for check in CHECKS:
@@ -181,7 +181,7 @@ def main():
     print(f"DRC                {drc} violations")
     if drc != 0:
         failures.append("DRC violations")
-    print(f"equivalence        {'proved' if equiv == 0 else f'not proved (exit {equiv})'}")
+    print(f"equivalence        exit {equiv}, {'proved' if equiv == 0 else 'not proved'}")
     if equiv != 0:
         failures.append("routed netlist not proved equal to the RTL")
     gate_ok = gate["passed"] and gate_code == 0 and gate["cycles"] > 0 and gate["known"] == gate["cycles"]
