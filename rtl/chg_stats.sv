@@ -185,6 +185,26 @@ module chg_stats #(
     end
   end
 
+  // The add, clear and load controls of each lane are registered copies of
+  // term_acc and window_done, loaded from the same terms. The keep stops
+  // synthesis from joining them again, which would put one flop with
+  // thousands of loads ahead of the accumulator adders.
+  (* keep *) logic lane_acc  [LANES];
+  (* keep *) logic lane_clear[LANES];
+  (* keep *) logic lane_load [LANES];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        lane_acc[lane] <= 1'b0;
+      end
+    end else begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        lane_acc[lane] <= prev_acc;
+      end
+    end
+  end
+
   // ==========================================================================
   // All-lane group sums
   // ==========================================================================
@@ -336,50 +356,58 @@ module chg_stats #(
         far_high[lane]    <= '0;
         far_carry[lane]   <= 1'b0;
       end
+    end else begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (lane_clear[lane]) begin
+          mean_sum[lane]    <= '0;
+          alt_sum[lane]     <= '0;
+          power_low[lane]   <= '0;
+          power_high[lane]  <= '0;
+          power_carry[lane] <= 1'b0;
+          pair_low[lane]    <= '0;
+          pair_high[lane]   <= '0;
+          pair_carry[lane]  <= 1'b0;
+          lag_low[lane]     <= '0;
+          lag_high[lane]    <= '0;
+          lag_carry[lane]   <= 1'b0;
+          far_low[lane]     <= '0;
+          far_high[lane]    <= '0;
+          far_carry[lane]   <= 1'b0;
+        end else if (lane_acc[lane]) begin
+          mean_sum[lane] <= mean_sum[lane] + MEAN_W'(term_y[lane]);
+          alt_sum[lane] <= alt_sum[lane] + MEAN_W'(term_alt[lane]);
+          {power_carry[lane], power_low[lane]} <= (POWER_LOW_W + 1)'(power_low[lane])
+              + (POWER_LOW_W + 1)'(power_term[lane][POWER_LOW_W-1:0]);
+          power_high[lane] <= power_high[lane] + power_term[lane][POWER_W-1:POWER_LOW_W]
+              + POWER_HIGH_W'(power_carry[lane]);
+          {pair_carry[lane], pair_low[lane]} <= (PAIR_LOW_W + 1)'(pair_low[lane])
+              + (PAIR_LOW_W + 1)'(pair_term[lane][PAIR_LOW_W-1:0]);
+          pair_high[lane] <= pair_high[lane] + pair_term[lane][PAIR_W-1:PAIR_LOW_W]
+              + PAIR_HIGH_W'(pair_carry[lane]);
+          {lag_carry[lane], lag_low[lane]} <= (PAIR_LOW_W + 1)'(lag_low[lane])
+              + (PAIR_LOW_W + 1)'(lag_term[lane][PAIR_LOW_W-1:0]);
+          lag_high[lane] <= lag_high[lane] + lag_term[lane][PAIR_W-1:PAIR_LOW_W]
+              + PAIR_HIGH_W'(lag_carry[lane]);
+          {far_carry[lane], far_low[lane]} <= (PAIR_LOW_W + 1)'(far_low[lane])
+              + (PAIR_LOW_W + 1)'(far_term[lane][PAIR_LOW_W-1:0]);
+          far_high[lane] <= far_high[lane] + far_term[lane][PAIR_W-1:PAIR_LOW_W]
+              + PAIR_HIGH_W'(far_carry[lane]);
+        end
+      end
+    end
+  end
+
+  // window counts
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       clip_sum <= '0;
       sat_sum  <= '0;
       aborted  <= 1'b0;
     end else if (window_done) begin
-      for (int lane = 0; lane < LANES; lane++) begin
-        mean_sum[lane]    <= '0;
-        alt_sum[lane]     <= '0;
-        power_low[lane]   <= '0;
-        power_high[lane]  <= '0;
-        power_carry[lane] <= 1'b0;
-        pair_low[lane]    <= '0;
-        pair_high[lane]   <= '0;
-        pair_carry[lane]  <= 1'b0;
-        lag_low[lane]     <= '0;
-        lag_high[lane]    <= '0;
-        lag_carry[lane]   <= 1'b0;
-        far_low[lane]     <= '0;
-        far_high[lane]    <= '0;
-        far_carry[lane]   <= 1'b0;
-      end
       clip_sum <= '0;
       sat_sum  <= '0;
       aborted  <= 1'b0;
     end else if (term_acc) begin
-      for (int lane = 0; lane < LANES; lane++) begin
-        mean_sum[lane] <= mean_sum[lane] + MEAN_W'(term_y[lane]);
-        alt_sum[lane] <= alt_sum[lane] + MEAN_W'(term_alt[lane]);
-        {power_carry[lane], power_low[lane]} <= (POWER_LOW_W + 1)'(power_low[lane])
-            + (POWER_LOW_W + 1)'(power_term[lane][POWER_LOW_W-1:0]);
-        power_high[lane] <= power_high[lane] + power_term[lane][POWER_W-1:POWER_LOW_W]
-            + POWER_HIGH_W'(power_carry[lane]);
-        {pair_carry[lane], pair_low[lane]} <= (PAIR_LOW_W + 1)'(pair_low[lane])
-            + (PAIR_LOW_W + 1)'(pair_term[lane][PAIR_LOW_W-1:0]);
-        pair_high[lane] <= pair_high[lane] + pair_term[lane][PAIR_W-1:PAIR_LOW_W]
-            + PAIR_HIGH_W'(pair_carry[lane]);
-        {lag_carry[lane], lag_low[lane]} <= (PAIR_LOW_W + 1)'(lag_low[lane])
-            + (PAIR_LOW_W + 1)'(lag_term[lane][PAIR_LOW_W-1:0]);
-        lag_high[lane] <= lag_high[lane] + lag_term[lane][PAIR_W-1:PAIR_LOW_W]
-            + PAIR_HIGH_W'(lag_carry[lane]);
-        {far_carry[lane], far_low[lane]} <= (PAIR_LOW_W + 1)'(far_low[lane])
-            + (PAIR_LOW_W + 1)'(far_term[lane][PAIR_LOW_W-1:0]);
-        far_high[lane] <= far_high[lane] + far_term[lane][PAIR_W-1:PAIR_LOW_W]
-            + PAIR_HIGH_W'(far_carry[lane]);
-      end
       clip_sum <= clip_sum + COUNT_W'(term_clip);
       sat_sum  <= sat_sum + COUNT_W'(term_sat);
       aborted  <= aborted || term_abort;
@@ -415,8 +443,16 @@ module chg_stats #(
     if (!rst_n) begin
       window_done <= 1'b0;
       window_info <= '0;
+      for (int lane = 0; lane < LANES; lane++) begin
+        lane_clear[lane] <= 1'b0;
+        lane_load[lane]  <= 1'b0;
+      end
     end else begin
       window_done <= node_acc && node_last;
+      for (int lane = 0; lane < LANES; lane++) begin
+        lane_clear[lane] <= node_acc && node_last;
+        lane_load[lane]  <= node_acc && node_last;
+      end
       if (out.blk_start) begin
         window_info <= blk_info;
       end
@@ -453,8 +489,8 @@ module chg_stats #(
       snap_valid <= 1'b0;
     end else begin
       snap_valid <= window_done;
-      if (window_done) begin
-        for (int lane = 0; lane < LANES; lane++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (lane_load[lane]) begin
           snap.mean[lane]    <= mean_sum[lane];
           snap.power[lane]   <= power_total[lane];
           snap.pair[lane]    <= pair_total[lane];
@@ -462,6 +498,8 @@ module chg_stats #(
           snap.alt[lane]     <= alt_sum[lane];
           snap.far_sum[lane] <= far_total[lane];
         end
+      end
+      if (window_done) begin
         snap.far_lag    <= far_lag;
         snap.near_sum   <= near_total;
         snap.wide_sum   <= wide_total;
@@ -683,6 +721,20 @@ module chg_stats #(
   a_cleared_after_snapshot :
   assert property (snap_valid |-> check_clear)
   else $error("chg_stats: accumulators not cleared at the snapshot");
+
+  logic check_copies;
+
+  always_comb begin
+    check_copies = 1'b1;
+    for (int lane = 0; lane < LANES; lane++) begin
+      check_copies &= (lane_acc[lane] == term_acc) && (lane_clear[lane] == window_done);
+      check_copies &= (lane_load[lane] == window_done);
+    end
+  end
+
+  a_lane_copies :
+  assert property (check_copies)
+  else $error("chg_stats: a lane control differs from term_acc or window_done");
 
   a_no_word_at_snapshot :
   assert property (window_done |-> !term_acc && !node_acc)
