@@ -94,12 +94,23 @@ module chg_error_front #(
   // ==========================================================================
 
   logic [LOG2_W-1:0] mu_shift;
-  logic [LOG2_W-1:0] c2_shift;
   logic [    LB-1:0] far_step;
 
   assign mu_shift = block_log2 - LOG2_W'(MF);
-  assign c2_shift = block_log2 - LOG2_W'(2 * MF);
   assign far_step = (LANES > 2 && lag_three) ? LB'(3) : LB'(2);
+
+  // The product and K shifts come from local copies of the block size, to
+  // keep the snapshot flops and their fan-out off the F1 and F2 adder paths.
+  // The snapshot loads two clocks before F1 of lane 0, so the copies are
+  // current for every lane. The keep holds them apart, as their low bits are
+  // equal.
+  (* keep *) logic [LOG2_W-1:0] c2_shift;
+  (* keep *) logic [LOG2_W-1:0] k_shift;
+
+  always_ff @(posedge clk) begin
+    c2_shift <= block_log2 - LOG2_W'(2 * MF);
+    k_shift  <= block_log2;
+  end
 
   // F0 means of the lane issued in the next cycle and of its partners. The
   // snapshot holds from the snap_valid cycle on, so the means are shifted a
@@ -170,7 +181,7 @@ module chg_error_front #(
   raw_t                       raw_k;
   logic signed [K_TERM_W-1:0] k_term;
 
-  assign k_term   = (K_TERM_W'(f1_k) <<< block_log2) >>> KF;
+  assign k_term   = (K_TERM_W'(f1_k) <<< k_shift) >>> KF;
   assign raw_mean = RAW_W'(f1_mean);
   assign raw_k    = RAW_W'(k_term);
 
@@ -502,6 +513,9 @@ module chg_error_front #(
   value_t                   check_fr;
   logic signed [K_TERM_W-1:0] check_k_term;
   raw_t                     check_raw;
+  logic        [LOG2_W-1:0] check_c2_shift;
+
+  assign check_c2_shift = block_log2 - LOG2_W'(2 * MF);
 
   always_comb begin
     for (int index = 0; index < PRODUCTS; index++) begin
@@ -510,7 +524,7 @@ module chg_error_front #(
     check_mu = MU_W'($signed(mean[issue_lane]) >>> mu_shift);
     for (int index = 0; index < PRODUCTS; index++) begin
       check_c[index] = C2_W'(SQUARE_W'(check_mu * MU_W'($signed(
-          mean[check_partner[index]]) >>> mu_shift))) <<< c2_shift;
+          mean[check_partner[index]]) >>> mu_shift))) <<< check_c2_shift;
     end
   end
 
