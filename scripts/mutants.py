@@ -11,8 +11,11 @@ error (a check, an assertion or the testbench's cycle watchdog); a build error
 or a wall-clock time-out is not a kill.
 
 draw: picks lines with shuf, half in control logic, and one operator from the
-fixed list for each, and appends rows to the table. Rows are never rewritten,
-and a row leaves only when it does not build or its line is gone.
+fixed list for each, and appends rows to the table. A file may be given as
+path:first-last to draw on those lines only, --since keeps the lines changed
+after a revision, and --exclude path=regex drops the lines of that file that
+match. Rows are never rewritten, and a row leaves only when it does not build
+or its line is gone.
 run: applies each enabled row to a copy and runs its test. A survivor whose
 waiver reads "equivalent" is then checked with eqy, the module holding the
 line against its mutated copy at one build, and only a PASS makes it proved.
@@ -111,7 +114,7 @@ def candidates(path):
     with open(path) as handle:
         lines = handle.read().split("\n")
     found = []
-    in_reset = False
+    reset_depth = 0
     in_formal = False
     for index, line in enumerate(lines):
         if "`ifndef SYNTHESIS" in line:
@@ -124,12 +127,19 @@ def candidates(path):
             continue
         code = line.split("//", 1)[0]
         if re.search(r"if \(!rst_n\)", code):
-            in_reset = True
+            reset_depth = len(re.findall(r"\bbegin\b", code))
             continue
-        if in_reset and re.search(r"\bend\b", code):
-            in_reset = False
-            continue
-        if in_reset or not code.strip() or SKIP.match(code):
+
+        # reset values, up to the end that closes the reset branch
+        if reset_depth:
+            for token in re.finditer(r"\b(begin|end)\b", code):
+                reset_depth += 1 if token.group(1) == "begin" else -1
+                if not reset_depth:
+                    code = code[token.end():]
+                    break
+            if reset_depth:
+                continue
+        if not code.strip() or SKIP.match(code):
             continue
         for name, pattern, _ in OPERATORS:
             if first_match(pattern, code):
@@ -137,6 +147,22 @@ def candidates(path):
                 found.append((index + 1, kind))
                 break
     return found
+
+
+def changed_since(path, revision):
+    # lines whose last change is not part of revision
+    blame = subprocess.run(["git", "blame", "--line-porcelain", path], capture_output=True, text=True,
+                           check=True).stdout
+    older = {}
+    changed = set()
+    for match in re.finditer(r"^([0-9a-f]{40}) \d+ (\d+)", blame, re.M):
+        commit, line = match.groups()
+        if commit not in older:
+            older[commit] = subprocess.run(["git", "merge-base", "--is-ancestor", commit, revision],
+                                           capture_output=True).returncode == 0
+        if not older[commit]:
+            changed.add(int(line))
+    return changed
 
 
 def shuffled(items, count, seed_name):
@@ -152,9 +178,27 @@ def shuffled(items, count, seed_name):
 def draw(args):
     rows = read_table(args.table)
     taken = {(row["file"], row["line"]) for row in rows}
+    specs = [re.fullmatch(r"(.+?)(?::(\d+)-(\d+))?", spec).groups() for spec in args.files]
+    excludes = [item.split("=", 1) for item in args.exclude]
+    for path, _ in excludes:
+        if path not in [spec[0] for spec in specs]:
+            sys.exit(f"--exclude names {path}, which is not drawn on")
+    if args.since and subprocess.run(["git", "rev-parse", "--verify", "--quiet", args.since + "^{commit}"],
+                                     capture_output=True).returncode:
+        sys.exit(f"--since: no revision {args.since}")
+
     pools = {"control": [], "data": []}
-    for path in args.files:
+    for path, first, last in specs:
+        with open(path) as handle:
+            text = handle.read().split("\n")
+        changed = changed_since(path, args.since) if args.since else None
         for line, kind in candidates(path):
+            if first and not int(first) <= line <= int(last):
+                continue
+            if changed is not None and line not in changed:
+                continue
+            if any(name == path and re.search(pattern, text[line - 1]) for name, pattern in excludes):
+                continue
             if (path, str(line)) not in taken:
                 pools[kind].append(f"{path}:{line}")
     half = args.count // 2
@@ -193,7 +237,7 @@ HEADER = ("# Deliberate test bugs: one-line RTL faults, each applied to a copy o
 def write_table(path, rows):
     with open(path, "w", newline="") as handle:
         handle.write(HEADER)
-        writer = csv.DictWriter(handle, fieldnames=FIELDS)
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, lineterminator="\n")
         writer.writeheader()
         writer.writerows(rows)
 
@@ -414,7 +458,9 @@ def main():
     draw_parser.add_argument("--count", type=int, default=30)
     draw_parser.add_argument("--seed-name", default="chegutu")
     draw_parser.add_argument("--test", action="append", default=[], help="unit=build test seed_name")
-    draw_parser.add_argument("files", nargs="+")
+    draw_parser.add_argument("--since", default="", help="draw on lines changed after this revision")
+    draw_parser.add_argument("--exclude", action="append", default=[], help="path=regex of lines left out")
+    draw_parser.add_argument("files", nargs="+", help="path, or path:first-last")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--table", required=True)
     run_parser.add_argument("--out", required=True)
