@@ -16,9 +16,14 @@ path:first-last to draw on those lines only, --since keeps the lines changed
 after a revision, and --exclude path=regex drops the lines of that file that
 match. Rows are never rewritten, and a row leaves only when it does not build
 or its line is gone.
-run: applies each enabled row to a copy and runs its test. A survivor whose
-waiver reads "equivalent" is then checked with eqy, the module holding the
-line against its mutated copy at one build, and only a PASS makes it proved.
+run: checks that each row names a test of regress.list or unit.list, runs each
+distinct test once on an unmutated copy, which must pass, then applies each
+row to a copy and runs its test. A survivor whose waiver reads "equivalent" is
+then checked with eqy, the module holding the line against its mutated copy
+at one build, and only a PASS makes it proved. A waiver that reads
+"equivalent in name cut at pattern" checks the enclosing module of that name
+instead, with the changed instance flattened into it and named only on the
+nets that match the pattern.
 """
 
 import argparse
@@ -74,14 +79,14 @@ write_rtlil {output}
 PROOF = """\
 [gold]
 read_rtlil {gold}
-{blackbox}
+{commands}
 
 [gate]
 read_rtlil {gate}
-{blackbox}
+{commands}
 
 [collect *]
-group *
+group * \\1
 
 [strategy sby]
 use sby
@@ -291,6 +296,10 @@ def rtlil_modules(path):
     return modules
 
 
+def escape(name):
+    return re.sub(r"([][$*?\\])", r"\\\1", name)
+
+
 def yosys_run(script, log):
     with open(log + ".ys", "w") as handle:
         handle.write(script)
@@ -298,10 +307,30 @@ def yosys_run(script, log):
     return result.returncode == 0
 
 
-def prove(module, work, args):
+def end_session(session):
+    # make and the solvers run in process groups of their own inside the session
+    for entry in os.listdir("/proc"):
+        if not entry.isdigit():
+            continue
+        try:
+            with open(f"/proc/{entry}/stat") as handle:
+                fields = handle.read().rsplit(")", 1)[1].split()
+        except OSError:
+            continue
+        if int(fields[3]) == session:
+            try:
+                os.kill(int(entry), signal.SIGKILL)
+            except ProcessLookupError:
+                pass
+
+
+def prove(module, cut, work, args):
     # The gold side reads rtl/ as it is and the gate side the mutated copy.
     # Names are kept only on ports and register outputs, so eqy cuts the
     # design at registers and never between the mutated line and its uses.
+    # Each named net is one partition with all its bits. One partition for
+    # the whole module left the proof of the register file running past
+    # 300 s, and one per bit multiplies the solver runs.
     proof = os.path.join(work, "proof")
     shutil.rmtree(proof, ignore_errors=True)
     os.makedirs(proof)
@@ -336,24 +365,37 @@ def prove(module, work, args):
             if not yosys_run(script, os.path.join(proof, f"{side}_{number}.log")):
                 return f"not proved: {side} side of {instance} does not read"
 
-        # submodules identical on both sides stay matched black boxes
+        # Submodules identical on both sides stay matched black boxes. A
+        # changed submodule, with all below and above it, is flattened into
+        # the module.
         gold_modules = rtlil_modules(designs["gold"])
         gate_modules = rtlil_modules(designs["gate"])
-        same = [name for name in gold_modules if name != "\\" + module and gate_modules.get(name) == gold_modules[name]]
-        blackbox = "".join("blackbox " + re.sub(r"([][$*?\\])", r"\\\1", name[1:]) + "\n" for name in same)
+        paths = {name: name.partition("$")[2] + "." for name in gold_modules if name != "\\" + module}
+        changed = [paths[name] for name in paths if gate_modules.get(name) != gold_modules[name]]
+        same = [name for name in paths
+                if not any(paths[name].startswith(path) or path.startswith(paths[name]) for path in changed)]
+        commands = "".join("blackbox " + escape(name[1:]) + "\n" for name in same)
+
+        # A changed instance keeps names only on the nets of cut, so its other
+        # registers stay inside the partitions with the logic that loads them.
+        if changed:
+            commands += f"flatten\nhierarchy -top {module}\n"
+            here = instance.partition("$")[2] + "."
+            for path in changed:
+                commands += f"rename -hide w:{escape(path[len(here):])}*{f' w:{cut} %d' if cut else ''}\n"
 
         job = os.path.join(proof, f"job_{number}.eqy")
         with open(job, "w") as handle:
-            handle.write(PROOF.format(gold=designs["gold"], gate=designs["gate"], blackbox=blackbox))
+            handle.write(PROOF.format(gold=designs["gold"], gate=designs["gate"], commands=commands))
         folder = os.path.join(proof, f"eqy_{number}")
         # eqy leaves its solvers running when it is stopped, so a time-out
-        # ends the whole process group
+        # ends its whole session
         process = subprocess.Popen(["eqy", "-f", "-j", "1", "-d", folder, job], stdout=subprocess.PIPE,
                                    stderr=subprocess.STDOUT, text=True, start_new_session=True)
         try:
             output = process.communicate(timeout=args.proof_timeout)[0]
         except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
+            end_session(process.pid)
             process.communicate()
             return f"not proved: time-out on {instance}"
         with open(os.path.join(proof, f"eqy_{number}.txt"), "w") as handle:
@@ -364,21 +406,15 @@ def prove(module, work, args):
     return "proved equivalent"
 
 
-def run_row(row, args):
-    work = os.path.abspath(os.path.join(args.out, row["id"]))
+def copy_rtl(work):
     shutil.rmtree(work, ignore_errors=True)
     shutil.copytree("rtl", os.path.join(work, "rtl"))
-    target = os.path.join(work, row["file"])
-    with open(target) as handle:
-        lines = handle.read().split("\n")
-    index = locate(lines, row)
-    if index is None:
-        return row, "line gone", ""
-    lines[index] = lines[index].replace(row["old"], row["new"])
-    with open(target, "w") as handle:
-        handle.write("\n".join(lines))
-    build, test, seed_name, *plusargs = row["test"].split()
-    source_list, _, top = test.partition(":")
+
+
+def run_test(test, work, args):
+    # the row's test on the RTL copy in work
+    build, name, seed_name, *plusargs = test.split()
+    source_list, _, top = name.partition(":")
     if not top:
         source_list, top = args.filelist, "tb"
     filelist = os.path.join(work, "files.f")
@@ -390,9 +426,8 @@ def run_row(row, args):
                 word = os.path.join(work, word)
             handle.write(word + "\n")
     seed = zlib.crc32(seed_name.encode()) & 0x7FFFFFFF
-    cfg = cfg_of(build)
-    command = args.command.format(filelist=filelist, top=top, cfg=cfg, seed=seed, seed_name=seed_name,
-                                  test=test, plusargs=" ".join(plusargs))
+    command = args.command.format(filelist=filelist, top=top, cfg=cfg_of(build), seed=seed, seed_name=seed_name,
+                                  test=name, plusargs=" ".join(plusargs))
     try:
         result = subprocess.run(command, shell=True, capture_output=True, text=True, timeout=args.timeout)
         output = result.stdout + result.stderr
@@ -401,22 +436,67 @@ def run_row(row, args):
         output, code = "wall-clock time-out", None
     with open(os.path.join(work, "output.txt"), "w") as handle:
         handle.write(command + "\n" + output)
+    return code, output
+
+
+def run_baseline(test, work, args):
+    # a pass as the test runner counts it
+    copy_rtl(work)
+    code, output = run_test(test, work, args)
+    verdicts = re.findall(r"^(PASS|FAIL)", output, re.M)
+    reported = re.search(r"^(ERROR|%Error)", output, re.M)
+    return code == 0 and "PASS" in verdicts and "FAIL" not in verdicts and not reported
+
+
+def run_row(row, args):
+    work = os.path.abspath(os.path.join(args.out, row["id"]))
+    copy_rtl(work)
+    target = os.path.join(work, row["file"])
+    with open(target) as handle:
+        lines = handle.read().split("\n")
+    index = locate(lines, row)
+    if index is None:
+        return row, "line gone", ""
+    lines[index] = lines[index].replace(row["old"], row["new"])
+    with open(target, "w") as handle:
+        handle.write("\n".join(lines))
+    module = module_at(lines, index)
+    code, output = run_test(row["test"], work, args)
     if code is None:
-        return row, "time-out", output
+        return row, "time-out", module
     if re.search(r"^\S+:\d+:(\d+:)? error:", output, re.M):
-        return row, "build error", output
+        return row, "build error", module
     # a kill is a failure the simulation reported: a check, an assertion or the watchdog
     verdicts = re.findall(r"^(PASS|FAIL)", output, re.M)
     if "FAIL" in verdicts or (code != 0 and re.search(r"ERROR|\$error|watchdog|[Aa]ssertion", output)):
-        return row, "killed", output
-    if row["waiver"].startswith("equivalent"):
-        return row, "survived", prove(module_at(lines, index), work, args)
-    return row, "survived", ""
+        return row, "killed", module
+    return row, "survived", module
+
+
+def enclosing(row):
+    # "equivalent in name cut at pattern": the module to prove, and the nets
+    # of the changed instance that stay cut points
+    match = re.match(r"equivalent in (\w+)(?: cut at ([\w.*]+))?", row["waiver"])
+    return (match.group(1), match.group(2) or "") if match else ("", "")
+
+
+def listed_tests(paths):
+    # build and test of every line of the lists
+    pairs = set()
+    for path in paths:
+        with open(path) as handle:
+            for line in handle:
+                words = line.split("#", 1)[0].split()
+                if len(words) >= 3:
+                    pairs.add((words[0], words[1]))
+    return pairs
 
 
 def run(args):
     rows = read_table(args.table)
     enabled = set(args.units.split(",")) if args.units else None
+    lists = args.lists.split(",")
+    listed = listed_tests(lists)
     selected = []
     for row in rows:
         if enabled is not None and row["unit"] not in enabled:
@@ -424,16 +504,43 @@ def run(args):
             continue
         if not row["test"]:
             sys.exit(f"{row['id']}: no catching test in the table")
+        if tuple(row["test"].split()[:2]) not in listed:
+            sys.exit(f"{row['id']}: {row['test']} is a test of none of {', '.join(lists)}")
         selected.append(row)
+
+    # Each test also runs once on the unmutated RTL, and a kill counts only
+    # against a test that passes there.
+    tests = sorted({row["test"] for row in selected})
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = list(pool.map(lambda row: run_row(row, args), selected))
+        folders = [os.path.abspath(os.path.join(args.out, "baseline", str(number))) for number in range(len(tests))]
+        baseline_jobs = [pool.submit(run_baseline, test, folder, args) for test, folder in zip(tests, folders)]
+        row_jobs = [pool.submit(run_row, row, args) for row in selected]
+        passing = {test: job.result() for test, job in zip(tests, baseline_jobs)}
+        results = [job.result() for job in row_jobs]
+
+        # proofs wait for every simulation, so that they do not hold the workers
+        proof_jobs = {}
+        for row, state, module in results:
+            if state == "survived" and row["waiver"].startswith("equivalent"):
+                outer, cut = enclosing(row)
+                proof_jobs[row["id"]] = pool.submit(prove, outer or module, cut,
+                                                    os.path.abspath(os.path.join(args.out, row["id"])), args)
+        proofs = {name: job.result() for name, job in proof_jobs.items()}
+    for number, test in enumerate(tests):
+        print(f"baseline {number:2d} {'pass' if passing[test] else 'FAIL':4s} {test}")
+
     waived = {row["id"] for row in rows if row.get("waiver")}
     killed = 0
     proved = 0
     failed = []
-    for row, state, proof in results:
+    for row, state, _ in results:
+        proof = proofs.get(row["id"], "")
         print(f"{row['id']} {row['unit']:8s} {state:12s} {row['operator']:12s} {row['test']}")
-        if state == "killed":
+        if not passing[row["test"]]:
+            print(f"{row['id']} not counted, as its test fails unmutated")
+            failed.append(row["id"])
+        elif state == "killed":
+            waived.discard(row["id"])
             killed += 1
         elif proof == "proved equivalent":
             print(f"{row['id']} proved equivalent")
@@ -443,8 +550,9 @@ def run(args):
             print(f"{row['id']} waived{', ' + proof if proof else ''}: {row['waiver']}")
         else:
             failed.append(row["id"])
+    unmutated = sum(1 for test in tests if not passing[test])
     print(f"mutants: {killed} of {len(results)} killed, {proved} proved equivalent, {len(waived)} waived, "
-          f"{len(failed)} not killed and not waived")
+          f"{len(failed)} not killed and not waived, {unmutated} of {len(tests)} tests failing unmutated")
     if len(waived) > MAX_WAIVERS:
         print(f"mutants: {len(waived)} rows waived, more than the limit of {MAX_WAIVERS}")
     sys.exit(1 if failed or not results or len(waived) > MAX_WAIVERS else 0)
@@ -466,6 +574,7 @@ def main():
     run_parser.add_argument("--out", required=True)
     run_parser.add_argument("--filelist", default="dv/tb/tb.f")
     run_parser.add_argument("--units", default="")
+    run_parser.add_argument("--lists", default="dv/tests/cases/regress.list,dv/tests/cases/unit.list")
     run_parser.add_argument("--timeout", type=int, default=600)
     run_parser.add_argument("--jobs", type=int, default=1)
     run_parser.add_argument("--command", required=True)
