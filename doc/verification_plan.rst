@@ -119,7 +119,7 @@ the reasons given.
 =====  ===================  =========================================================
 Row    File                 Reason no test can kill it
 =====  ===================  =========================================================
-M10    chg_regs.sv          the clamp window masks the word to 0 to 7, so < 8 and
+M10    chg_regs_decode.sv   the clamp window masks the word to 0 to 7, so < 8 and
                             <= 8 agree on every address
 M37    chg_error.sv         the sum is FRONT_W + LB bits and the cast keeps its bits
                             from LB up, which both shifts leave in place

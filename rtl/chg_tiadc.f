@@ -3,6 +3,7 @@
 // ============================================================================
 
 rtl/chg_pkg.sv
+rtl/chg_regs_pkg.sv
 +incdir+rtl
 rtl/chg_lead_one.sv
 rtl/chg_reset_sync.sv
@@ -23,5 +24,7 @@ rtl/chg_adapt_step.sv
 rtl/chg_adapt.sv
 rtl/chg_guard.sv
 rtl/chg_regs_events.sv
+rtl/chg_regs_decode.sv
+rtl/chg_regs_read.sv
 rtl/chg_regs.sv
 rtl/chg_tiadc.sv

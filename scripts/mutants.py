@@ -88,12 +88,12 @@ engine smtbmc yices
 
 
 def unit_of(path):
-    # the error former's and the engine's own parts belong to their unit
+    # the parts of the error former, the engine and the register file belong to their unit
     name = os.path.basename(path)[len("chg_"):-len(".sv")]
-    for unit in ("error", "adapt"):
+    for unit in ("error", "adapt", "regs"):
         if name.startswith(unit + "_"):
             return unit
-    return {"lane_fir": "correct", "regs_events": "regs"}.get(name, name)
+    return {"lane_fir": "correct"}.get(name, name)
 
 
 def first_match(pattern, code):

@@ -15,3 +15,8 @@ lint_off -rule UNUSEDSIGNAL -file "*/chg_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*/chg_error.sv" -match "*'snap'*"
 lint_off -rule UNUSEDSIGNAL -file "*/chg_error.sv" -match "*'qual'*"
 lint_off -rule UNUSEDSIGNAL -file "*/chg_error.sv" -match "*'qual_q'*"
+
+// The read data takes neither the writable flag of the decode nor the
+// sequence flag of the status, which only the access logic of chg_regs reads.
+lint_off -rule UNUSEDSIGNAL -file "*/chg_regs_read.sv" -match "*'decode_q'*"
+lint_off -rule UNUSEDSIGNAL -file "*/chg_regs_read.sv" -match "*'status'*"
