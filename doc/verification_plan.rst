@@ -116,25 +116,26 @@ over ``chg_error_figures.sv`` (seed merlin) and ``chg_error_pass2.sv`` (seed
 hobby). The rows below survive their tests and are equivalent to the RTL for
 the reasons given.
 
-=====  ===================  =========================================================
-Row    File                 Reason no test can kill it
-=====  ===================  =========================================================
-M10    chg_regs_decode.sv   the clamp window masks the word to 0 to 7, so < 8 and
-                            <= 8 agree on every address
-M37    chg_error.sv         the sum is FRONT_W + LB bits and the cast keeps its bits
-                            from LB up, which both shifts leave in place
-M38    chg_error.sv         as M37, for the power sum
-=====  ===================  =========================================================
+=====  ========================  ====================================================
+Row    File                      Reason no test can kill it
+=====  ========================  ====================================================
+M10    chg_regs_decode.sv        the clamp window masks the word to 0 to 7, so < 8
+                                 and <= 8 agree on every address
+M37    chg_error_normalizers.sv  the sum is FRONT_W + LB bits and the cast keeps its
+                                 bits from LB up, which both shifts leave in place
+M38    chg_error_normalizers.sv  as M37, for the power sum
+=====  ========================  ====================================================
 
 For a survivor whose waiver begins with "equivalent", ``make mutants`` runs
 eqy with the SymbiYosys strategy on the module that holds the line, the
 original against the mutated copy at the default build, and only a PASS marks
-the row proved. The last run of the final design (``make mutants``, 2 min 2 s
-with ``JOBS=3``) killed 31 of the 34 rows, proved M37 and M38 equivalent
-(about 100 s of eqy each) and left M10 waived, one waiver against the limit
-of two. The proof of M10 on ``chg_regs`` did not end within 300 s when it was
-tried, so M10 is waived by its argument and no proof is run for it. The same
-proof step fails on M44, which is not equivalent, in 2 s.
+the row proved. The last run of the final design (``make mutants``, 56 s with
+``JOBS=2``) killed 31 of the 34 rows, proved M37 and M38 equivalent on
+``chg_error_normalizers`` (about 20 s of eqy each) and left M10 waived, one
+waiver against the limit of two. The proof of M10 on ``chg_regs`` did not end
+within 300 s when it was tried, so M10 is waived by its argument and no proof
+is run for it. The same proof step fails on M44, which is not equivalent, in
+2 s.
 
 Case k of ``make targets`` has bandwidth mismatch alone, drawn within +-3% of
 the 0.5 fs front-end corner, on noise from 0 to 0.45 of the full rate at

@@ -1,5 +1,5 @@
 // ============================================================================
-// chg_error.sv : error former, sequence and pass 2 errors
+// chg_error.sv : error former, stage tags and pass 2 errors
 // ============================================================================
 
 module chg_error #(
@@ -30,7 +30,6 @@ module chg_error #(
   endfunction
 
   localparam int LANES = CFG.lanes;
-  localparam int WIDTH = CFG.width;
   localparam int COEF_W = CFG.coef_w;
   localparam int LB = chg_pkg::lane_bits(CFG);
   localparam int MF = chg_pkg::MEAN_FRAC;
@@ -38,7 +37,6 @@ module chg_error #(
   localparam int EW = chg_pkg::err_w(CFG);
   localparam int WW = EW + 1;
   localparam int GW = chg_pkg::grad_w(CFG);
-  localparam int SEQ_LEN = chg_pkg::seq_len(CFG);
   localparam int LOG2_W = chg_pkg::SHIFT_W;
   localparam int LOG2_MAX = chg_pkg::BLOCK_LOG2_MAX;
 
@@ -69,84 +67,51 @@ module chg_error #(
   typedef logic signed [NORM_W-1:0] norm_value_t;
   typedef logic [AMOUNT_W-1:0] norm_amount_t;
 
-  // ==========================================================================
-  // Schedule (sequence steps, step 0 is the cycle after snap_valid)
-  // ==========================================================================
-
-  // Pass 1 issues lanes at steps 0 to LANES-1. The figures take the
-  // normalized correlations at NORMED_STEP and are done FIGURES_DONE steps
-  // later, and pass 2 starts so that its first error follows the verdict.
-  localparam int FIGURES_DONE = 29;
-  localparam int SPREAD_STEP = LANES + 4;
-  localparam int SUMS_STEP = LANES + 5;
-  localparam int FIGURE_STEP = SUMS_STEP + 1;
-  localparam int LEVEL_STEP = SUMS_STEP + 1;
-  localparam int COHERENT_STEP = SUMS_STEP + 2;
-  localparam int NORMED_STEP = FIGURE_STEP + 4;
-  localparam int VERDICT_STEP = NORMED_STEP + FIGURES_DONE;
-  localparam int LAST_STEP = SEQ_LEN - 1;
-  localparam int STEP_W = $clog2(SEQ_LEN);
-
-  // lane pipeline stages, counted from the issue step
-  localparam int F1 = 1;
-  localparam int F2 = 2;
-  localparam int F3 = 3;
-  localparam int F4 = 4;
-  localparam int F5 = 5;
-  localparam int F6 = 6;
-  localparam int F7 = 7;
-  localparam int NORM_OUT = 10;
-  localparam int MULT_IN = 11;
-  localparam int PASS2_LATENCY = 9;
-  localparam int ERR_STAGE = MULT_IN + PASS2_LATENCY + 1;
-
-  localparam int PASS2_STEP = VERDICT_STEP + 2 - ERR_STAGE;
+  `include "chg_error_schedule.svh"
 
   // ==========================================================================
-  // Sequence counter
+  // Sequence
   // ==========================================================================
 
-  logic              busy_q;
-  logic [STEP_W-1:0] step_q;
   logic              start;
+  logic [STEP_W-1:0] step;
+  logic              at_spread;
+  logic              at_sums;
+  logic              at_figures;
+  logic              at_level;
+  logic              at_coherent;
+  logic              at_normed;
+  logic              at_verdict;
+  logic              issue_valid;
+  logic              issue_pass2;
+  logic [    LB-1:0] issue_lane;
+  logic [    LB-1:0] ahead_lane;
 
-  assign start = snap_valid && !busy_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      busy_q <= 1'b0;
-      step_q <= '0;
-    end else if (start) begin
-      busy_q <= 1'b1;
-      step_q <= '0;
-    end else if (busy_q) begin
-      busy_q <= step_q != STEP_W'(LAST_STEP);
-      step_q <= (step_q == STEP_W'(LAST_STEP)) ? '0 : step_q + 1'b1;
-    end
-  end
-
-  assign busy   = busy_q;
-  assign decide = busy_q && step_q == STEP_W'(LAST_STEP);
-
-  // pass 1 steps
-  logic at_spread;
-  logic at_sums;
-  logic at_figures;
-  logic at_level;
-  logic at_coherent;
-  logic at_normed;
-  logic at_verdict;
-
-  assign at_spread   = busy_q && step_q == STEP_W'(SPREAD_STEP);
-  assign at_sums     = busy_q && step_q == STEP_W'(SUMS_STEP);
-  assign at_figures  = busy_q && step_q == STEP_W'(FIGURE_STEP);
-  assign at_level    = busy_q && step_q == STEP_W'(LEVEL_STEP);
-  assign at_coherent = busy_q && step_q == STEP_W'(COHERENT_STEP);
-  assign at_normed   = busy_q && step_q == STEP_W'(NORMED_STEP);
-  assign at_verdict  = busy_q && step_q == STEP_W'(VERDICT_STEP);
+  chg_error_sequence #(
+    .CFG(CFG)
+  ) u_sequence (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .snap_valid (snap_valid),
+    .start      (start),
+    .busy       (busy),
+    .decide     (decide),
+    .step       (step),
+    .at_spread  (at_spread),
+    .at_sums    (at_sums),
+    .at_figures (at_figures),
+    .at_level   (at_level),
+    .at_coherent(at_coherent),
+    .at_normed  (at_normed),
+    .at_verdict (at_verdict),
+    .issue_valid(issue_valid),
+    .issue_pass2(issue_pass2),
+    .issue_lane (issue_lane),
+    .ahead_lane (ahead_lane)
+  );
 
   // ==========================================================================
-  // Lane issue and stage tags
+  // Stage tags
   // ==========================================================================
 
   typedef struct packed {
@@ -154,23 +119,6 @@ module chg_error #(
     logic          pass2;
     logic [LB-1:0] lane;
   } tag_t;
-
-  logic          issue_valid;
-  logic          issue_pass2;
-  logic [LB-1:0] issue_lane;
-
-  assign issue_pass2 = busy_q && step_q >= STEP_W'(PASS2_STEP)
-      && step_q < STEP_W'(PASS2_STEP + LANES);
-  assign issue_valid = issue_pass2 || (busy_q && step_q < STEP_W'(LANES));
-  assign issue_lane = issue_pass2 ? LB'(step_q - STEP_W'(PASS2_STEP)) : LB'(step_q);
-
-  // lane issued in the next cycle, lane 0 while idle
-  logic [STEP_W-1:0] ahead_step;
-  logic [    LB-1:0] ahead_lane;
-
-  assign ahead_step = busy_q ? step_q + 1'b1 : '0;
-  assign ahead_lane = (ahead_step >= STEP_W'(PASS2_STEP)) ? LB'(ahead_step - STEP_W'(PASS2_STEP))
-                                                          : LB'(ahead_step);
 
   tag_t stage_tag[1:ERR_STAGE];
 
@@ -194,6 +142,8 @@ module chg_error #(
   logic pass1_f4;
   logic pass2_f6;
   logic pass2_f7;
+  logic pass2_f8;
+  logic pass2_norm;
   logic pass2_mult;
   logic pass2_err;
 
@@ -203,6 +153,8 @@ module chg_error #(
   assign pass1_f4   = stage_tag[F4].valid && !stage_tag[F4].pass2;
   assign pass2_f6   = stage_tag[F6].valid && stage_tag[F6].pass2;
   assign pass2_f7   = stage_tag[F7].valid && stage_tag[F7].pass2;
+  assign pass2_f8   = stage_tag[F8].valid && stage_tag[F8].pass2;
+  assign pass2_norm = stage_tag[NORM_OUT].valid && stage_tag[NORM_OUT].pass2;
   assign pass2_mult = stage_tag[MULT_IN].valid && stage_tag[MULT_IN].pass2;
   assign pass2_err  = stage_tag[ERR_STAGE-1].valid && stage_tag[ERR_STAGE-1].pass2;
 
@@ -300,170 +252,65 @@ module chg_error #(
     .pw_back2  (pw_back2)
   );
 
-  // block figures
-  logic signed [FRONT_W-1:0] p_value;
-  logic signed [FRONT_W-1:0] a_pair;
-  logic signed [FRONT_W-1:0] a_far;
-  logic signed [ MEAN_W-1:0] a_mean;
-  norm_value_t               a_near;
-  norm_value_t               a_wide;
-  logic                      p_positive_q;
-  logic        [P_POS_W-1:0] p_top_q;
-
-  assign p_value = FRONT_W'(sum_pw >>> LB);
-  assign a_pair  = FRONT_W'(sum_pr >>> LB);
-  assign a_far   = FRONT_W'(sum_fr >>> LB);
-  assign a_mean  = MEAN_W'(sum_mean >>> LB);
-  assign a_near  = NORM_W'(near_total >>> LB);
-  assign a_wide  = NORM_W'(wide_total >>> LB);
-
   // ==========================================================================
-  // Normalizers
+  // Block averages and normalizers
   // ==========================================================================
 
-  // 0: P, then pw - P (e_g)
-  // 1: A_pair, then pr - pr[m-1] (s)
-  // 2: A_near, then pr + pr[m-1] - 2*A_pair (u)
-  // 3: A_far, then fr + fr[m-d] - 2*A_far (v)
-  // 4: A_wide, then mean - A_mean (e_k)
-  // 5: pass 2 only, fr - fr[m-d] (f)
-  // 6: pass 2 only, pw[m+1] - pw[m-1] (h), one step later
-  localparam int NORMS = 7;
-  localparam int NORM_G = 0;
-  localparam int NORM_S = 1;
-  localparam int NORM_U = 2;
-  localparam int NORM_V = 3;
-  localparam int NORM_K = 4;
-  localparam int NORM_F = 5;
-  localparam int NORM_H = 6;
-  localparam int HALF_W = NORM_W / 2;
-  localparam int UPPER_W = NORM_W - HALF_W;
+  front_value_t               p_value;
+  logic                       p_positive_q;
+  logic         [P_POS_W-1:0] p_top_q;
+  logic signed  [     EW-1:0] result_g;
+  logic signed  [     EW-1:0] result_s;
+  logic signed  [     EW-1:0] result_u;
+  logic signed  [     EW-1:0] result_v;
+  logic signed  [     EW-1:0] result_k;
+  logic signed  [     EW-1:0] result_f;
+  logic signed  [     EW-1:0] result_h;
 
-  norm_value_t                 norm_first     [NORMS];
-  norm_value_t                 norm_second    [NORMS];
-  norm_value_t                 norm_less      [NORMS];
-  logic         [  NORM_W-1:0] norm_inverse   [NORMS];
-  logic         [  HALF_W+1:0] norm_low_q     [NORMS];
-  logic         [ UPPER_W-1:0] norm_high_q    [NORMS];
-  norm_value_t                 norm_joined    [NORMS];
-  norm_value_t                 norm_value     [NORMS];
-  norm_amount_t                norm_amount    [NORMS];
-  logic                        norm_zero      [NORMS];
-  logic         [   NORMS-1:0] norm_in_valid;
-  logic                        norm_out_valid [NORMS];
-  logic signed  [      EW-1:0] norm_result    [NORMS];
-  logic         [AMOUNT_W-1:0] k_amount_q;
-  logic                        k_zero_q;
+  chg_error_normalizers #(
+    .CFG          (CFG),
+    .value_t      (front_value_t),
+    .sum_t        (sum_t),
+    .cross_t      (cross_t),
+    .norm_value_t (norm_value_t),
+    .norm_amount_t(norm_amount_t)
+  ) u_normalizers (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .at_figures  (at_figures),
+    .pass2_f6    (pass2_f6),
+    .pass2_f7    (pass2_f7),
+    .p_top_q     (p_top_q),
+    .p_positive_q(p_positive_q),
+    .block_log2  (block_log2),
+    .sum_mean    (sum_mean),
+    .sum_pw      (sum_pw),
+    .sum_pr      (sum_pr),
+    .sum_fr      (sum_fr),
+    .near_total  (near_total),
+    .wide_total  (wide_total),
+    .f5_pw       (f5_pw),
+    .f5_pr       (f5_pr),
+    .f5_fr       (f5_fr),
+    .f5_mean     (f5_mean),
+    .pr_prev     (pr_prev),
+    .fr_behind   (fr_behind),
+    .pw_ahead    (pw_ahead),
+    .pw_back2    (pw_back2),
+    .at_normed   (at_normed),
+    .pass2_f8    (pass2_f8),
+    .pass2_norm  (pass2_norm),
+    .pass2_mult  (pass2_mult),
+    .p_value     (p_value),
+    .result_g    (result_g),
+    .result_s    (result_s),
+    .result_u    (result_u),
+    .result_v    (result_v),
+    .result_k    (result_k),
+    .result_f    (result_f),
+    .result_h    (result_h)
+  );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      norm_in_valid <= '0;
-    end else begin
-      norm_in_valid         <= {NORMS{at_figures || pass2_f6}};
-      norm_in_valid[NORM_F] <= pass2_f6;
-      norm_in_valid[NORM_H] <= pass2_f7;
-    end
-  end
-
-  // pass 2 inputs, first + second - less
-  always_comb begin
-    norm_first[NORM_G]  = NORM_W'(f5_pw);
-    norm_second[NORM_G] = '0;
-    norm_less[NORM_G]   = NORM_W'(p_value);
-    norm_first[NORM_S]  = NORM_W'(f5_pr);
-    norm_second[NORM_S] = '0;
-    norm_less[NORM_S]   = NORM_W'(pr_prev);
-    norm_first[NORM_U]  = NORM_W'(f5_pr);
-    norm_second[NORM_U] = NORM_W'(pr_prev);
-    norm_less[NORM_U]   = NORM_W'(a_pair) <<< 1;
-    norm_first[NORM_V]  = NORM_W'(f5_fr);
-    norm_second[NORM_V] = NORM_W'(fr_behind);
-    norm_less[NORM_V]   = NORM_W'(a_far) <<< 1;
-    norm_first[NORM_K]  = NORM_W'(f5_mean);
-    norm_second[NORM_K] = '0;
-    norm_less[NORM_K]   = NORM_W'(a_mean);
-    norm_first[NORM_F]  = NORM_W'(f5_fr);
-    norm_second[NORM_F] = '0;
-    norm_less[NORM_F]   = NORM_W'(fr_behind);
-    norm_first[NORM_H]  = NORM_W'(pw_ahead);
-    norm_second[NORM_H] = '0;
-    norm_less[NORM_H]   = NORM_W'(pw_back2);
-  end
-
-  // The inputs are summed in halves over two steps, with the carry of the
-  // low half registered, to keep the carry chains within one clock. The
-  // subtrahend is added as its inverse plus one.
-  always_comb begin
-    for (int index = 0; index < NORMS; index++) begin
-      norm_inverse[index] = ~norm_less[index];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int index = 0; index < NORMS; index++) begin
-      norm_low_q[index] <= (HALF_W + 2)'(norm_first[index][HALF_W-1:0])
-          + (HALF_W + 2)'(norm_second[index][HALF_W-1:0])
-          + (HALF_W + 2)'(norm_inverse[index][HALF_W-1:0]) + (HALF_W + 2)'(1);
-      norm_high_q[index] <= norm_first[index][NORM_W-1:HALF_W]
-          + norm_second[index][NORM_W-1:HALF_W] + norm_inverse[index][NORM_W-1:HALF_W];
-    end
-  end
-
-  always_comb begin
-    for (int index = 0; index < NORMS; index++) begin
-      norm_joined[index] = {
-        norm_high_q[index] + UPPER_W'(norm_low_q[index][HALF_W+1:HALF_W]),
-        norm_low_q[index][HALF_W-1:0]
-      };
-    end
-  end
-
-  // The e_k path uses the shift n - KF, fed to the normalizer as n + WIDTH.
-  always_ff @(posedge clk) begin
-    if (at_figures) begin
-      norm_value[NORM_G] <= NORM_W'(p_value);
-      norm_value[NORM_S] <= NORM_W'(a_pair);
-      norm_value[NORM_U] <= a_near;
-      norm_value[NORM_V] <= NORM_W'(a_far);
-      norm_value[NORM_K] <= a_wide;
-      k_amount_q         <= AMOUNT_W'(p_top_q);
-      k_zero_q           <= !p_positive_q;
-    end else begin
-      for (int index = 0; index < NORM_F; index++) begin
-        norm_value[index] <= norm_joined[index];
-      end
-      k_amount_q <= AMOUNT_W'(block_log2) + AMOUNT_W'(WIDTH);
-      k_zero_q   <= 1'b0;
-    end
-    norm_value[NORM_F] <= norm_joined[NORM_F];
-    norm_value[NORM_H] <= norm_joined[NORM_H];
-  end
-
-  always_comb begin
-    for (int index = 0; index < NORMS; index++) begin
-      norm_amount[index] = AMOUNT_W'(p_top_q);
-      norm_zero[index]   = !p_positive_q;
-    end
-    norm_amount[NORM_K] = k_amount_q;
-    norm_zero[NORM_K]   = k_zero_q;
-  end
-
-  for (genvar index = 0; index < NORMS; index++) begin : g_norm
-    chg_error_norm #(
-      .CFG     (CFG),
-      .value_t (norm_value_t),
-      .amount_t(norm_amount_t)
-    ) u_norm (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (norm_in_valid[index]),
-      .value    (norm_value[index]),
-      .amount   (norm_amount[index]),
-      .zero     (norm_zero[index]),
-      .out_valid(norm_out_valid[index]),
-      .result   (norm_result[index])
-    );
-  end
 
   // ==========================================================================
   // Qualifier and pass 1 figures
@@ -509,11 +356,11 @@ module chg_error #(
     .lag_three   (lag_three),
     .p_positive  (p_positive_q),
     .load        (at_normed),
-    .r0_in       (norm_result[NORM_G]),
-    .r1_in       (norm_result[NORM_S]),
-    .rd_in       (norm_result[NORM_V]),
-    .rn_in       (norm_result[NORM_U]),
-    .rw_in       (norm_result[NORM_K]),
+    .r0_in       (result_g),
+    .r1_in       (result_s),
+    .rd_in       (result_v),
+    .rn_in       (result_u),
+    .rw_in       (result_k),
     .r0          (r0),
     .r1          (r1),
     .w_s1        (w_s1),
@@ -587,11 +434,11 @@ module chg_error #(
 
   // e_g, s, f, u and v wait a step for h
   always_ff @(posedge clk) begin
-    e_g_q <= norm_result[NORM_G];
-    s_q   <= norm_result[NORM_S];
-    f_q   <= norm_result[NORM_F];
-    u_q   <= norm_result[NORM_U];
-    v_q   <= norm_result[NORM_V];
+    e_g_q <= result_g;
+    s_q   <= result_s;
+    f_q   <= result_f;
+    u_q   <= result_u;
+    v_q   <= result_v;
   end
 
   chg_error_pass2 #(
@@ -608,7 +455,7 @@ module chg_error #(
     .b_far   (b_far),
     .in_valid(pass2_mult),
     .s       (s_q),
-    .h       (norm_result[NORM_H]),
+    .h       (result_h),
     .f       (f_q),
     .e_g     (e_g_q),
     .u       (u_q),
@@ -622,7 +469,7 @@ module chg_error #(
   logic signed [EW-1:0] e_g_delay[MULT_IN+1:ERR_STAGE-1];
 
   always_ff @(posedge clk) begin
-    e_k_delay[MULT_IN]   <= norm_result[NORM_K];
+    e_k_delay[MULT_IN]   <= result_k;
     e_g_delay[MULT_IN+1] <= e_g_q;
     for (int stage = MULT_IN + 1; stage < ERR_STAGE; stage++) begin
       e_k_delay[stage] <= e_k_delay[stage-1];
@@ -698,36 +545,6 @@ module chg_error #(
     end
   end
 
-  logic [LB-1:0] check_ahead_q;
-
-  always_ff @(posedge clk) begin
-    check_ahead_q <= ahead_lane;
-  end
-
-  a_ahead_lane :
-  assert property (@(posedge clk) disable iff (check_off) issue_valid |-> issue_lane == check_ahead_q)
-  else $error("chg_error: issued lane differs from the lane read ahead");
-
-  a_no_snap_while_busy :
-  assert property (@(posedge clk) disable iff (check_off) !(snap_valid && busy))
-  else $error("chg_error: snap_valid while the sequence runs");
-
-  a_busy_start :
-  assert property (@(posedge clk) disable iff (check_off) snap_valid |=> $rose(busy))
-  else $error("chg_error: busy did not rise after snap_valid");
-
-  a_busy_length :
-  assert property (@(posedge clk) disable iff (check_off) $rose(busy) |-> busy [* SEQ_LEN] ##1 !busy)
-  else $error("chg_error: busy length differs from SEQ_LEN");
-
-  a_decide_last :
-  assert property (@(posedge clk) disable iff (check_off) decide |-> busy ##1 !busy)
-  else $error("chg_error: decide outside the last busy cycle");
-
-  a_decide_once :
-  assert property (@(posedge clk) disable iff (check_off) $fell(busy) |-> $past(decide))
-  else $error("chg_error: busy ended without decide");
-
   a_block_log2 :
   assert property (@(posedge clk) disable iff (check_off)
       start |-> int'(block_log2) inside {[chg_pkg::BLOCK_LOG2_MIN : LOG2_MAX]})
@@ -753,7 +570,7 @@ module chg_error #(
   else $error("chg_error: error out of order");
 
   a_err_early :
-  assert property (@(posedge clk) disable iff (check_off) err_q.valid |-> step_q <= STEP_W'(
+  assert property (@(posedge clk) disable iff (check_off) err_q.valid |-> step <= STEP_W'(
       LAST_STEP - HOLD_MARGIN
   ))
   else $error("chg_error: error too late for the adaptation engine");
@@ -762,50 +579,6 @@ module chg_error #(
   assert property (@(posedge clk) disable iff (check_off) decide |-> verdict_seen
       && err_count == (LB + 1)'(LANES))
   else $error("chg_error: sequence ended without a verdict and LANES errors");
-
-  a_shared_slots :
-  assert property (@(posedge clk) disable iff (check_off) !(at_figures && pass2_f6))
-  else $error("chg_error: pass 1 and pass 2 meet on a shared normalizer");
-
-  localparam int F8 = F7 + 1;
-
-  logic pass2_f8;
-  logic pass2_norm;
-
-  assign pass2_f8   = stage_tag[F8].valid && stage_tag[F8].pass2;
-  assign pass2_norm = stage_tag[NORM_OUT].valid && stage_tag[NORM_OUT].pass2;
-
-  // split input sums against a single adder, two steps on
-  for (genvar index = 0; index < NORMS; index++) begin : g_norm_check
-    norm_value_t sum;
-    norm_value_t sum_q;
-    norm_value_t sum_qq;
-
-    assign sum = norm_first[index] + norm_second[index] - norm_less[index];
-
-    // The second simulator mishandles $past inside a generate loop, so the
-    // check keeps its own two-stage copy.
-    always_ff @(posedge clk) begin
-      sum_q  <= sum;
-      sum_qq <= sum_q;
-    end
-
-    // h is formed a step after the others, and f only in pass 2
-    logic expect_valid;
-    logic input_ready;
-
-    assign expect_valid = (index == NORM_H) ? pass2_mult
-        : (index == NORM_F) ? pass2_norm : at_normed || pass2_norm;
-    assign input_ready = (index == NORM_H) ? pass2_f8 : pass2_f7;
-
-    a_norm_valid :
-    assert property (@(posedge clk) disable iff (check_off) norm_out_valid[index] == expect_valid)
-    else $error("chg_error: normalizer %0d out of step with the schedule", index);
-
-    a_norm_input :
-    assert property (@(posedge clk) disable iff (check_off) input_ready |-> norm_value[index] == sum_qq)
-    else $error("chg_error: split sum of normalizer %0d input is wrong", index);
-  end
 
   // lanes behind the neighbor values
   logic [LB-1:0] back1_lane;
@@ -852,8 +625,7 @@ module chg_error #(
 
   if (LANES == 2) begin : g_two_lanes
     a_neighbor_zero :
-    assert property (@(posedge clk) disable iff (check_off) pass2_mult |-> norm_result[NORM_H]
-        == '0)
+    assert property (@(posedge clk) disable iff (check_off) pass2_mult |-> result_h == '0)
     else $error("chg_error: h nonzero with two lanes");
   end
 `endif

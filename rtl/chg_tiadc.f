@@ -18,6 +18,8 @@ rtl/chg_error_front.sv
 rtl/chg_error_figures.sv
 rtl/chg_error_pass2.sv
 rtl/chg_error_qual.sv
+rtl/chg_error_sequence.sv
+rtl/chg_error_normalizers.sv
 rtl/chg_error.sv
 rtl/chg_adapt_hold.sv
 rtl/chg_adapt_step.sv

@@ -11,5 +11,7 @@ rtl/chg_error_front.sv
 rtl/chg_error_figures.sv
 rtl/chg_error_pass2.sv
 rtl/chg_error_qual.sv
+rtl/chg_error_sequence.sv
+rtl/chg_error_normalizers.sv
 rtl/chg_error.sv
 dv/unit/chg_error_tb.sv
