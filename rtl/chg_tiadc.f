@@ -3,6 +3,7 @@
 // ============================================================================
 
 rtl/chg_pkg.sv
+rtl/chg_regs_pkg.sv
 +incdir+rtl
 rtl/chg_lead_one.sv
 rtl/chg_reset_sync.sv
@@ -17,11 +18,15 @@ rtl/chg_error_front.sv
 rtl/chg_error_figures.sv
 rtl/chg_error_pass2.sv
 rtl/chg_error_qual.sv
+rtl/chg_error_sequence.sv
+rtl/chg_error_normalizers.sv
 rtl/chg_error.sv
 rtl/chg_adapt_hold.sv
 rtl/chg_adapt_step.sv
 rtl/chg_adapt.sv
 rtl/chg_guard.sv
 rtl/chg_regs_events.sv
+rtl/chg_regs_decode.sv
+rtl/chg_regs_read.sv
 rtl/chg_regs.sv
 rtl/chg_tiadc.sv
