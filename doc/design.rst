@@ -1490,7 +1490,7 @@ The limitations of the final design are listed below, each with its best
 figure, the make target that measured it and its reason. The RTL figures are
 those of ``make targets`` (section 9.3), the C-model figures those of
 ``make gate`` and ``make gate GATE_OPTIONS=--magnitude`` (section 9.2), and
-the test results those of ``make test``.
+the test results those of ``make test`` and ``make long-test``.
 
 * Wideband noise and bandwidth mismatch alone. With bandwidth mismatch alone
   over 0 to 0.45 of the full rate the RTL ends 3.45 dB above the optimum and
@@ -1578,7 +1578,7 @@ the test results those of ``make test``.
   block is frozen as coherent.
 * The top-level ``outlier`` tests fail the rule that the other lanes' mean
   moves by at most delta/LANES + 1 LSB at every block, in 12 runs of
-  ``make test`` on every build, although the all-lane means are held. On
+  ``make test`` and 2 of ``make long-test`` on every build, although the all-lane means are held. On
   b4w14c20 (seed parsley) the other lanes' mean of B moved 1119.0 LSB
   against 1049.5 in block 21 and that of K 1075.3 LSB against 1025.0 in
   block 31. Model replays on the former design give the reason. Each lane's
@@ -1601,16 +1601,17 @@ the test results those of ``make test``.
   0.0012 of the power against a block-to-block noise of 0.0049 at 2^11
   words, so the sign updates mostly follow noise. There is no false
   equilibrium, and the two-lane rule stands.
-* The top-level ``bandwidth`` (6 runs) and ``g3_switch`` (4 runs) tests fail
-  in ``make test`` on every build where they run, because G, K or B of a
+* The top-level ``bandwidth`` tests (6 runs of ``make test`` and 4 of
+  ``make long-test``) and ``g3_switch`` tests (4 and 2 runs) fail on every
+  build where they run, because G, K or B of a
   lane end away from their least-squares values, for the reason of the first
   item.
 * The guard metric holds e_b and the revised e_s, which are larger than the
   former errors, and the reset GOOD_BOUND (LANES << (C - 1)) was set for the
   former ones, so on wideband noise the last-good bank is seldom written.
   The guard bounds were not changed and not measured again.
-* The layout (``make pnr``) was not run on the final design, and its figures
-  are those of the design before the revised bandwidth estimate. The default
-  build synthesizes to 122,467 cells (``make synth``), past the limit of
-  40,000 cells of one layout run. ``make misadjust`` and ``make long-test``
-  were not run on the final design either.
+* The routed netlist of the default build is proved equal to the RTL with
+  the equivalence checker's control rule off (``make pnr``), because with
+  the rule on the checker finds no partner in the RTL for the output flop of
+  the reset synchronizer and ends without an answer. Glitches and pulses on
+  the clock and reset trees are therefore not checked by the proof.

@@ -92,8 +92,8 @@ long tests       ``make long-test``       no   ``long.list``, 228 top runs
 synthesis        ``make synth``           no   default build and b16w14c20
 coverage         ``make coverage``        yes  98.38% of lines, 97.13% of branches, 50 of
                                                50 cover points hit
-layout           ``make pnr``             no   b2w8c14 laid out, routed-netlist
-                                               equivalence, default build at gate level
+layout           ``make pnr``             no   default build laid out whole, routed-netlist
+                                               equivalence, its netlist at gate level
 ===============  =======================  ===  ============================================
 
 The known failures of ``regress.list`` are six runs of ``bandwidth`` and
@@ -104,10 +104,12 @@ quarter of its distance) and three ``loop`` runs of the 8-bit builds (G or S
 of some lanes against the sign of their mismatch). These are the results on
 the final design, and the ``bandwidth``, ``g3_switch`` and ``outlier`` runs
 are the checks of the revised bandwidth estimate. ``known_failures.list``
-also names nine runs of ``long.list``, of ``bandwidth``, ``g3_switch``,
-``outlier`` and ``r2_gain``. The ``tracking_long`` runs of ``regress.list``
-pass on every build. ``long.list``, with its two runs of 2^25 words in
-tracking, was not run on the final design.
+also names eight runs of ``long.list``, four of ``bandwidth`` and two each
+of ``g3_switch`` and ``outlier``, for the same reasons. The
+``tracking_long`` runs of ``regress.list`` pass on every build. On the final
+design ``make long-test`` passed 220 of the 228 runs of ``long.list``, the
+eight listed runs failing, and its two runs of 2^25 words in tracking held
+the all-lane mean of every field within 0.5 LSB in sign and magnitude mode.
 
 The table holds 34 rows, 18 of them in control logic. Ten rows left it
 because their lines are gone: M09, M14, M18, M19, M22 and M32 (the step rule,
