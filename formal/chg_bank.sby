@@ -31,5 +31,6 @@ prep -top chg_bank_formal
 rtl/chg_pkg.sv
 rtl/chg_types.svh
 rtl/chg_bank.sv
+formal/chg_bank_unit.svh
 formal/chg_bank_env.svh
 formal/chg_bank_formal.sv

@@ -30,5 +30,6 @@ rtl/chg_types.svh
 rtl/chg_bank.sv
 rtl/chg_lane_fir.sv
 rtl/chg_correct.sv
+formal/chg_bank_unit.svh
 formal/chg_bank_env.svh
 formal/chg_mix_formal.sv
