@@ -9,6 +9,15 @@
 // Helpers
 // ----------------------------------------------------------------------------
 
+function automatic logic signed [CFG.coef_w-1:0] field_of(chg_coef_t coef, int field);
+  case (field)
+    FIELD_K: return coef.k;
+    FIELD_G: return coef.g;
+    FIELD_S: return coef.s;
+    default: return coef.b;
+  endcase
+endfunction
+
 function automatic logic lane_in_clamps(chg_coef_t coef, chg_clamp_t clamp);
   return coef.k >= clamp[FIELD_K].min && coef.k <= clamp[FIELD_K].max
       && coef.g >= clamp[FIELD_G].min && coef.g <= clamp[FIELD_G].max

@@ -50,19 +50,29 @@ module chg_bank_formal (
   // Previous cycle
   // ==========================================================================
 
-  logic       observed;
-  logic       expected_pending;
-  logic       expected_commit;
-  logic       swap_due;
-  logic       commit_due;
-  chg_clamp_t past_clamp_force;
-  chg_bank_t  past_active;
-  chg_bank_t  past_shadow;
+  logic          observed;
+  logic          expected_pending;
+  logic          expected_commit;
+  logic          swap_due;
+  logic          commit_due;
+  logic          past_good;
+  logic          past_revert;
+  chg_lane_wr_t  past_eng_wr;
+  chg_field_wr_t past_sw_wr;
+  chg_clamp_t    past_clamp_force;
+  chg_bank_t     past_active;
+  chg_bank_t     past_shadow;
+  chg_bank_t     past_last_good;
 
   always_ff @(posedge clk) begin
+    past_good        <= copy_good;
+    past_revert      <= revert;
+    past_eng_wr      <= eng_wr;
+    past_sw_wr       <= sw_wr;
     past_clamp_force <= clamp_force;
     past_active      <= active;
     past_shadow      <= shadow;
+    past_last_good   <= last_good;
   end
 
   // Pending swaps are modelled here from the requests, apart from the unit's
@@ -114,6 +124,27 @@ module chg_bank_formal (
     c_engine_swap : cover (swap_done && !commit_done && active != past_active);
 
     c_commit_saturates : cover (commit_done && active != past_shadow);
+
+    c_good_copy : cover (observed && past_good && !commit_done && last_good != past_last_good);
+
+    c_revert_load : cover (observed && past_revert && !commit_done && shadow != past_shadow);
+  end
+
+  // a software write to lane 0 with no other write or commit on its edge
+  logic software_alone;
+
+  assign software_alone = observed && past_sw_wr.valid && past_sw_wr.lane == '0
+      && !past_eng_wr.valid && !past_revert && !commit_done;
+
+  for (genvar field = 0; field < NUM_FIELDS; field++) begin : g_field
+    always_comb begin
+      c_commit_clamps_field :
+      cover (commit_done && field_of(active[0], field) != field_of(past_shadow[0], field));
+
+      c_software_clamps_field :
+      cover (software_alone && past_sw_wr.field == 2'(field)
+             && field_of(shadow[0], field) != past_sw_wr.value);
+    end
   end
 
 endmodule

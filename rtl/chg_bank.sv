@@ -215,21 +215,54 @@ module chg_bank #(
 
   // result is source saturated to clamp: inside the clamp, and equal to the
   // source unless it sits on the bound that the source lies beyond
+  function automatic logic value_saturated(coef_word_t result, coef_word_t source,
+                                           chg_clamp_field_t clamp);
+    return result >= clamp.min && result <= clamp.max
+        && ((result == source)
+            || (result == clamp.min && source < result)
+            || (result == clamp.max && source > result));
+  endfunction
+
   function automatic logic bank_saturated(chg_bank_t result, chg_bank_t source, chg_clamp_t clamp);
-    logic       saturated;
-    coef_word_t result_field;
-    coef_word_t source_field;
-    saturated = bank_in_range(result, clamp);
+    logic saturated;
+    saturated = 1'b1;
     for (int lane = 0; lane < LANES; lane++) begin
       for (int field = 0; field < NUM_FIELDS; field++) begin
-        result_field = field_value(result[lane], field);
-        source_field = field_value(source[lane], field);
-        saturated &= (result_field == source_field)
-            || (result_field == clamp[field].min && source_field < result_field)
-            || (result_field == clamp[field].max && source_field > result_field);
+        saturated &= value_saturated(field_value(result[lane], field),
+                                     field_value(source[lane], field), clamp[field]);
       end
     end
     return saturated;
+  endfunction
+
+  // Shadow after an edge without a commit or a revert. An engine write takes
+  // its lane whole and wins over a software write to the same lane, which
+  // the registers refuse at such a time anyway.
+  function automatic logic shadow_written(chg_bank_t result, chg_bank_t source,
+                                          chg_lane_wr_t engine, chg_field_wr_t software,
+                                          chg_clamp_t clamp);
+    logic       written;
+    logic       engine_lane;
+    logic       software_field;
+    logic       from_engine;
+    logic       from_software;
+    logic       held;
+    coef_word_t result_field;
+    written = 1'b1;
+    for (int lane = 0; lane < LANES; lane++) begin
+      engine_lane = engine.valid && engine.lane == LANE_W'(lane);
+      for (int field = 0; field < NUM_FIELDS; field++) begin
+        software_field = software.valid && software.lane == LANE_W'(lane)
+            && software.field == 2'(field);
+        result_field = field_value(result[lane], field);
+        from_engine = (result_field == field_value(engine.coef, field));
+        from_software = value_saturated(result_field, software.value, clamp[field]);
+        held = (result_field == field_value(source[lane], field));
+        written &= (engine_lane && from_engine) || (!engine_lane && software_field && from_software)
+            || (!engine_lane && !software_field && held);
+      end
+    end
+    return written;
   endfunction
 
   // ==========================================================================
@@ -239,35 +272,51 @@ module chg_bank #(
   // The formal reader takes no implication, so each property is a single
   // expression over registered copies of the previous cycle.
 `ifdef FORMAL
-  logic       formal_past_valid;
-  logic       past_swap;
-  logic       past_commit;
-  chg_bank_t  past_active;
-  chg_bank_t  past_shadow;
-  chg_clamp_t past_clamp_force;
-  chg_clamp_t past_clamp_staged;
-  logic       formal_saturated;
-  logic       formal_aligned;
-  logic       formal_in_range;
-  logic       formal_commit_ordered;
+  logic          formal_past_valid;
+  logic          past_swap;
+  logic          past_commit;
+  logic          past_good;
+  logic          past_revert;
+  chg_bank_t     past_active;
+  chg_bank_t     past_shadow;
+  chg_bank_t     past_last_good;
+  chg_clamp_t    past_clamp_force;
+  chg_clamp_t    past_clamp_staged;
+  chg_lane_wr_t  past_eng_wr;
+  chg_field_wr_t past_sw_wr;
+  logic          formal_saturated;
+  logic          formal_aligned;
+  logic          formal_written;
+  logic          formal_in_range;
+  logic          formal_commit_ordered;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       formal_past_valid <= 1'b0;
       past_swap         <= 1'b0;
       past_commit       <= 1'b0;
+      past_good         <= 1'b0;
+      past_revert       <= 1'b0;
       past_active       <= '0;
       past_shadow       <= '0;
+      past_last_good    <= '0;
       past_clamp_force  <= '0;
       past_clamp_staged <= '0;
+      past_eng_wr       <= '0;
+      past_sw_wr        <= '0;
     end else begin
       formal_past_valid <= 1'b1;
       past_swap         <= swap_point && swap_pending;
       past_commit       <= swap_point && commit_pending;
+      past_good         <= copy_good;
+      past_revert       <= revert;
       past_active       <= active;
       past_shadow       <= shadow;
+      past_last_good    <= last_good;
       past_clamp_force  <= clamp_force;
       past_clamp_staged <= clamp_staged;
+      past_eng_wr       <= eng_wr;
+      past_sw_wr        <= sw_wr;
     end
   end
 
@@ -275,6 +324,7 @@ module chg_bank #(
   assign formal_aligned   = (shadow == active) && (last_good == active);
 
   always_comb begin
+    formal_written = shadow_written(shadow, past_shadow, past_eng_wr, past_sw_wr, past_clamp_force);
     formal_in_range = bank_in_range(active, clamp_force);
     formal_in_range &= bank_in_range(shadow, clamp_force);
     formal_in_range &= bank_in_range(last_good, clamp_force);
@@ -298,6 +348,17 @@ module chg_bank #(
     f_banks_in_range : assert (formal_in_range);
 
     f_commit_clamps_ordered : assert (formal_commit_ordered);
+
+    f_good_copies_active :
+    assert (!formal_past_valid || !past_good || past_commit || last_good == past_active);
+
+    f_last_good_held :
+    assert (!formal_past_valid || past_good || past_commit || last_good == past_last_good);
+
+    f_revert_loads_last_good :
+    assert (!formal_past_valid || !past_revert || past_commit || shadow == past_last_good);
+
+    f_shadow_written : assert (!formal_past_valid || past_revert || past_commit || formal_written);
   end
 `endif
 
@@ -320,6 +381,9 @@ module chg_bank #(
   logic check_in_range;
   logic check_commit_ordered;
   logic check_engine_in_range;
+  logic check_plain_edge;
+
+  assign check_plain_edge = !commit_now && !revert;
 
   always_comb begin
     check_in_range = bank_in_range(active, clamp_force);
@@ -354,6 +418,28 @@ module chg_bank #(
   a_commit_within_swap :
   assert property (commit_pending |-> swap_pending)
   else $error("chg_bank: commit pending without a swap pending");
+
+  // last-good bank and revert
+  a_good_copies_active :
+  assert property ($past(copy_good && !commit_now) |-> last_good == $past(active))
+  else $error("chg_bank: good block did not copy the active bank into the last-good bank");
+
+  a_last_good_held :
+  assert property (!$stable(last_good) |-> $past(copy_good || commit_now))
+  else $error("chg_bank: last-good bank changed outside a good block or a commit");
+
+  a_revert_loads_last_good :
+  assert property ($past(revert && !commit_now) |-> shadow == $past(last_good))
+  else $error("chg_bank: revert did not load the last-good bank into the shadow");
+
+  // shadow writes
+  a_shadow_written :
+  assert property ($past(
+      check_plain_edge
+  ) |-> shadow_written(
+      shadow, $past(shadow), $past(eng_wr), $past(sw_wr), $past(clamp_force)
+  ))
+  else $error("chg_bank: shadow bank differs from its writes");
 
   // clamps
   a_clamp_force_at_commit :
