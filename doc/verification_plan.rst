@@ -460,26 +460,37 @@ alt_hold_correction     hold write with a nonzero alternating B         chg_adap
 front end of Yosys, three files at a time and two tasks of each at a time.
 The target fails unless every task ends in PASS, so an undecided proof, a
 time-out or an error fails it. The proofs, their sizes and their results are
-listed below. The run times were taken one file at a time in a clean clone,
-and the bounded check of ``chg_bank`` is the longest task.
+listed below. A k-induction proof holds at every depth. The bounded check of
+``chg_bank`` holds only up to 12 steps, and ``make formal`` prints the mode
+and depth of every task beside its result. The run times were taken one file
+at a time (``make formal-chg_bank`` and so on), and the bounded check of
+``chg_bank`` is the longest task. The whole ``make formal`` took 2.0 minutes
+with three files at a time.
 
-=========  =====================  ==============  ========  =============================  =======
-File       Units                  Size            Engine    Result                         Minutes
-=========  =====================  ==============  ========  =============================  =======
-chg_bank   chg_bank               b2w8c14         yices     k-induction (depth 6) passes,  1.6
-                                                            bmc to depth 16 passes,
-                                                            3 covers reached
-chg_mix    chg_correct, chg_bank  2 lanes, 4-bit  yices     k-induction (depth 6) passes,  0.4
-                                  samples, 6-bit            3 covers reached
-                                  coefficients
-chg_stats  chg_stats              b2w8c14         bitwuzla  k-induction (depth 4) passes,  0.6
-                                                            1 cover reached
-=========  =====================  ==============  ========  =============================  =======
+==============  =====================  ==============  ========  =============================  =======
+File            Units                  Size            Engine    Result                         Minutes
+==============  =====================  ==============  ========  =============================  =======
+chg_bank        chg_bank               b2w8c14         yices     k-induction (depth 6) passes,  1.4
+                                                                 bmc to depth 12 passes,
+                                                                 13 covers reached
+chg_bank_carry  chg_bank,              b2w8c14         yices     k-induction (depth 6) passes,  0.4
+                chg_adapt_hold                                   2 covers reached
+chg_mix         chg_correct, chg_bank  2 lanes, 4-bit  yices     k-induction (depth 6) passes,  0.4
+                                       samples, 6-bit            3 covers reached
+                                       coefficients
+chg_stats       chg_stats              b2w8c14         bitwuzla  k-induction (depth 4) passes,  0.6
+                                                                 1 cover reached
+==============  =====================  ==============  ========  =============================  =======
 
-Each property that is proved is also a concurrent assertion of its unit and
-runs in every simulation. A stale offset read in one lane, a swap away from
-the swap point and a lost carry in a power sum were each tried on a copy of
-the RTL and each failed its proof.
+Each property that is proved is also a concurrent assertion and runs in every
+simulation, in its unit or, where it spans units, in a checker that the top
+testbench binds. A stale offset read in one lane, a swap away from the swap
+point and a lost carry in a power sum were each tried on a copy of the RTL
+and each failed its proof. So did a revert that loads the active bank, a good
+block that copies the shadow bank, a software write saturated to the staged
+clamps, carries kept after the block's own hold, a commit that keeps the
+alternating carry of the last-good bank and a revert that keeps the
+alternating carry.
 
 5.1 Bank swap and clamps
 ------------------------
@@ -506,6 +517,15 @@ f_clamp_force_at_commit    the clamps in force change only at a commit, to the
 f_banks_in_range           every field of the active, shadow and last-good banks
                            lies within the clamps in force at every clock (unit)
 f_commit_clamps_ordered    a pending commit has ordered staged clamps (unit)
+f_good_copies_active       a good block loads the last-good bank from the active bank
+                           (unit)
+f_last_good_held           the last-good bank changes only at a good block or a
+                           commit (unit)
+f_revert_loads_last_good   a revert loads the shadow bank from the last-good bank,
+                           over any engine or software write (unit)
+f_shadow_written           without a commit or a revert, an engine write loads its
+                           lane whole, a software write loads its field saturated to
+                           the clamps in force, and every other field holds (unit)
 f_pending_as_requested     the swap and commit pending flags follow the requests
                            (harness)
 f_done_at_swap             the done pulses come only at the swap point after a
@@ -517,16 +537,26 @@ f_commit_within_swap       a pending commit implies a pending swap, an induction
                            (harness)
 =========================  ==========================================================
 
-The covers ask for a commit swap, an engine swap that changes the active bank
-and a commit that saturates the bank. The same properties are concurrent
-assertions in ``chg_bank`` and run in every simulation.
+Every property compares whole banks or takes K, G, S and B of every lane in
+turn, so each field and each clamp is covered. The covers ask for a commit
+swap, an engine swap that changes the active bank, a commit that saturates the
+bank, a good block that changes the last-good bank and a revert that changes
+the shadow bank. For each of K, G, S and B they also ask for a commit and a
+software write that the clamps limit in that field. The same properties are
+concurrent assertions in ``chg_bank`` and run in every simulation.
+
+The FREEZE register does not reach ``chg_bank``. Its thresholds act through
+the verdict of the error former, and a frozen field reaches the shadow bank as
+an engine write of its active value. ``a_s_frozen`` and ``a_b_frozen`` in
+``chg_adapt`` check this in simulation, and it is not proved.
 
 5.2 One bank image per word
 ---------------------------
 
 The harness ``formal/chg_mix_formal.sv`` joins ``chg_correct`` and
 ``chg_bank`` under the bank environment of section 5.1 (shared in
-``formal/chg_bank_env.svh``) and leaves the window free, so a block may start
+``formal/chg_bank_env.svh``, with the bank instance in
+``formal/chg_bank_unit.svh``) and leaves the window free, so a block may start
 on any word and a swap may land with words of the old image still in the
 lane filters. It counts the landed swaps as bank generations and keeps the
 active bank of each generation from the cycle after its swap. Each word
@@ -573,6 +603,45 @@ The same bound is ``a_accumulators_bounded`` in ``chg_stats``, and
 starts. Only the b2w8c14 widths are proved. The other builds rely on the same
 width formulas and on these two assertions, which run on all six builds in
 ``regress.list``.
+
+5.4 Carries kept with the banks
+-------------------------------
+
+The harness ``formal/chg_bank_carry_formal.sv`` joins ``chg_bank`` and the
+hold pass ``chg_adapt_hold`` at b2w8c14 under the bank environment of section
+5.1. The good decision, the revert and COMMIT_DONE reach the hold pass as
+``chg_adapt`` passes them, and the lane changes and the hold flags are free.
+Three assumptions are added, each an assertion of the design in simulation.
+No lane change arrives during the hold pass (``a_change_quiet`` in
+``chg_adapt_hold``), no decision or landing commit arrives while the hold
+pass is busy (``a_restart_quiet`` in the same unit), and no decision comes in
+a COMMIT_DONE cycle (``a_commit_apart`` in ``chg_guard``). The properties are
+listed below. The carries are those of K, G, S and B and the alternating
+carry of B.
+
+=========================  ==========================================================
+Property                   Statement
+=========================  ==========================================================
+f_good_keeps_carry         outside a COMMIT_DONE cycle, the carries kept by the hold
+                           pass are the active carries of the bank's last good copy,
+                           or zero after its last commit
+f_revert_loads_pair        a revert loads the shadow bank from the last-good bank
+                           and the carries from those kept with it
+f_commit_clears_carries    one edge after COMMIT_DONE every carry and kept carry is
+                           zero
+f_commit_within_swap       induction aid, as in section 5.1
+=========================  ==========================================================
+
+The covers reach a revert that loads nonzero carries and a commit that clears
+a nonzero kept carry of B. The same properties are concurrent assertions in
+``dv/tb/chg_carry_check.sv``, which the top testbench binds to ``chg_tiadc``.
+
+Two further assertions of that file hold only on the block schedule, which
+the harness leaves free, and they are checked in simulation only.
+``a_active_carry_landed`` states that at a good decision the active carries
+equal the carries of the hold pass at the swap that loaded the active bank
+(zero for a commit), and ``a_revert_loads_landed`` that a revert loads the
+carries so kept.
 
 6. Review findings
 ==================
