@@ -66,7 +66,7 @@ def main():
             options = options_of(sections, task)
             mode = options.get("mode", "?")
             depth = options.get("depth", "?")
-            print(f"{name:12s} {task:8s} {mode:6s} depth {depth:>3s}  {status}")
+            print(f"{name:16s} {task:8s} {mode:6s} depth {depth:>3s}  {status}")
             failed += status != "PASS"
     print(f"formal: {count - failed} of {count} tasks passed")
     sys.exit(1 if failed or not count else 0)
