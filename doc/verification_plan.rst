@@ -81,8 +81,8 @@ top tests        ``make top-test``        yes  ``regress.list``, 203 runs on six
                                                178 pass and 25 known failures
 Verilator tests  ``make verilator-test``  yes  ``verilator.list``, 15 top and 4 unit runs
 elaboration      ``make elab``            yes  synthesis elaboration check, six builds
-mutants          ``make mutants``         yes  34 rows, 31 killed, two proved
-                                               equivalent, one waived
+mutants          ``make mutants``         yes  46 rows, 42 killed, four proved
+                                               equivalent, none waived
 formal           ``make formal``          yes  three proofs, seven tasks (section 5)
 algorithm gate   ``make gate``            no   results in design specification section 9.2
 misadjustment    ``make misadjust``       no   results in design specification section 9.1
@@ -90,7 +90,7 @@ RTL targets      ``make targets``         no   design specification section 9.3,
                                                bandwidth case below
 long tests       ``make long-test``       no   ``long.list``, 228 top runs
 synthesis        ``make synth``           no   default build and b16w14c20
-coverage         ``make coverage``        yes  98.38% of lines, 97.13% of branches, 50 of
+coverage         ``make coverage``        yes  97.42% of lines, 97.20% of branches, 50 of
                                                50 cover points hit
 layout           ``make pnr``             no   default build laid out whole, routed-netlist
                                                equivalence, its netlist at gate level
@@ -111,15 +111,20 @@ design ``make long-test`` passed 220 of the 228 runs of ``long.list``, the
 eight listed runs failing, and its two runs of 2^25 words in tracking held
 the all-lane mean of every field within 0.5 LSB in sign and magnitude mode.
 
-The table holds 34 rows, 18 of them in control logic. Ten rows left it
+The table holds 46 rows, 23 of them in control logic. Ten rows left it
 because their lines are gone: M09, M14, M18, M19, M22 and M32 (the step rule,
 rewritten in ``chg_adapt_step.sv`` without D), M24, M25 and M27 (the pass 1
 steps and the cross sums that the error former no longer has) and M43 (the
 skew floor of the first form of e_s). Twelve rows were drawn in their place,
 M33 to M40 over the engine and error former files (seed kestrel) and two each
 over ``chg_error_figures.sv`` (seed merlin) and ``chg_error_pass2.sv`` (seed
-hobby). The rows below survive their tests and are equivalent to the RTL for
-the reasons given.
+hobby). Twelve more, M45 to M56, were drawn over the lines of the statistics,
+the error former and the adaptation changed by the revised bandwidth
+estimate (seeds osprey, harrier and peregrine), four in each and half of
+them in control logic. M47 and M49 reach a line that only the two-lane and
+four-lane builds build, so they run on b2w8c14 and b4w14c20. The rows below
+survive their tests and are proved equivalent to the RTL for the reasons
+given.
 
 =====  ========================  ====================================================
 Row    File                      Reason no test can kill it
@@ -129,18 +134,21 @@ M10    chg_regs_decode.sv        the clamp window masks the word to 0 to 7, so <
 M37    chg_error_normalizers.sv  the sum is FRONT_W + LB bits and the cast keeps its
                                  bits from LB up, which both shifts leave in place
 M38    chg_error_normalizers.sv  as M37, for the power sum
+M54    chg_adapt_step.sv         the step changes only for a zero error, whose field
+                                 is skipped, and chg_adapt never reads the step of a
+                                 skipped field
 =====  ========================  ====================================================
 
-For a survivor whose waiver begins with "equivalent", ``make mutants`` runs
-eqy with the SymbiYosys strategy on the module that holds the line, the
-original against the mutated copy at the default build, and only a PASS marks
-the row proved. The last run of the final design (``make mutants``, 56 s with
-``JOBS=2``) killed 31 of the 34 rows, proved M37 and M38 equivalent on
-``chg_error_normalizers`` (about 20 s of eqy each) and left M10 waived, one
-waiver against the limit of two. The proof of M10 on ``chg_regs`` did not end
-within 300 s when it was tried, so M10 is waived by its argument and no proof
-is run for it. The same proof step fails on M44, which is not equivalent, in
-2 s.
+Before any row runs, ``make mutants`` runs each distinct test of the table
+once on the unmodified RTL, and the target fails if one of them does not
+pass, so a kill is never counted against a failing test. For a survivor
+whose waiver begins with "equivalent", it then runs eqy with the SymbiYosys
+strategy on the module that holds the line (M54 on ``chg_adapt``, which
+encloses it), the original against the mutated copy at the default build,
+with one partition per net, and only a PASS marks the row proved. The last
+run of the final design (``make ci``) killed 42 of the 46 rows and proved
+M10, M37, M38 and M54 equivalent, so no row is waived. The same proof step
+fails on M03 and M44, which are not equivalent.
 
 Case k of ``make targets`` has bandwidth mismatch alone, drawn within +-3% of
 the 0.5 fs front-end corner, on noise from 0 to 0.45 of the full rate at
