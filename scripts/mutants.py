@@ -35,6 +35,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import tempfile
 import zlib
 
 # fixed operator list: (name, pattern, replacement)
@@ -172,11 +173,11 @@ def changed_since(path, revision):
 
 def shuffled(items, count, seed_name):
     text = "\n".join(items) + "\n"
-    source = f"/tmp/mutant_seed_{zlib.crc32(seed_name.encode()):08x}"
-    with open(source, "wb") as handle:
-        handle.write((seed_name.encode() * 4096)[:65536])
-    result = subprocess.run(["shuf", "-n", str(count), f"--random-source={source}"], input=text,
-                            capture_output=True, text=True, check=True)
+    with tempfile.NamedTemporaryFile(prefix="mutant_seed_") as source:
+        source.write((seed_name.encode() * 4096)[:65536])
+        source.flush()
+        result = subprocess.run(["shuf", "-n", str(count), f"--random-source={source.name}"], input=text,
+                                capture_output=True, text=True, check=True)
     return [line for line in result.stdout.split("\n") if line]
 
 
