@@ -21,11 +21,12 @@ cover: depth 14
 smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL --top chg_stats_formal chg_pkg.sv chg_stats.sv chg_stats_formal.sv
+read_slang -D SYNTHESIS -D FORMAL --top chg_stats_formal chg_pkg.sv chg_stats_sums.sv chg_stats.sv chg_stats_formal.sv
 prep -top chg_stats_formal
 
 [files]
 rtl/chg_pkg.sv
 rtl/chg_types.svh
+rtl/chg_stats_sums.sv
 rtl/chg_stats.sv
 formal/chg_stats_formal.sv

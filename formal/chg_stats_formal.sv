@@ -134,9 +134,9 @@ module chg_stats_formal (
     bounded &= in_bound(wide_t'($signed(u_stats.near_total)), BOUND_SUM, wide_t'(sum_words));
     bounded &= in_bound(wide_t'($signed(u_stats.wide_total)), BOUND_SUM, wide_t'(sum_words));
     // group sums are not reset, and count only once they are accumulated
-    for (int node = 0; node < u_stats.SUM_NODES; node++) begin
-      bounded &= !u_stats.node_acc || in_bound(wide_t'(u_stats.node_near[node]), BOUND_SUM, 1);
-      bounded &= !u_stats.node_acc || in_bound(wide_t'(u_stats.node_wide[node]), BOUND_SUM, 1);
+    for (int node = 0; node < u_stats.u_sums.SUM_NODES; node++) begin
+      bounded &= !u_stats.node_acc || in_bound(wide_t'(u_stats.u_sums.node_near[node]), BOUND_SUM, 1);
+      bounded &= !u_stats.node_acc || in_bound(wide_t'(u_stats.u_sums.node_wide[node]), BOUND_SUM, 1);
     end
     bounded &= (wide_t'(u_stats.clip_sum) <= count) && (wide_t'(u_stats.sat_sum) <= count);
   end

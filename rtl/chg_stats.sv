@@ -26,13 +26,6 @@ module chg_stats #(
   localparam int SUM_W = cross_w(CFG);
   localparam int PRODUCT_W = 2 * W;
 
-  // The all-lane products are added in groups a stage ahead of the
-  // accumulator, so the accumulate stage adds at most four group sums at 16
-  // lanes.
-  localparam int SUM_GROUP = 4;
-  localparam int SUM_NODES = (LANES + SUM_GROUP - 1) / SUM_GROUP;
-  localparam int NODE_W = PRODUCT_W + $clog2(SUM_GROUP);
-
   // The wide accumulators are split in halves. The carry out of the low half
   // is added into the high half on the next word, and any carry still pending
   // after the last word is added in the snapshot copy.
@@ -40,14 +33,10 @@ module chg_stats #(
   localparam int POWER_HIGH_W = POWER_W - POWER_LOW_W;
   localparam int PAIR_LOW_W = PAIR_W / 2;
   localparam int PAIR_HIGH_W = PAIR_W - PAIR_LOW_W;
-  localparam int SUM_LOW_W = SUM_W / 2;
-  localparam int SUM_HIGH_W = SUM_W - SUM_LOW_W;
-  localparam int SUM_CARRY_W = $clog2(SUM_NODES + 1);
 
   typedef logic signed [W-1:0] sample_t;
   typedef logic signed [PRODUCT_W-1:0] product_t;
   typedef logic signed [W:0] alt_t;
-  typedef logic signed [NODE_W-1:0] node_t;
 
   // ==========================================================================
   // Word k held beside word k+1
@@ -206,64 +195,33 @@ module chg_stats #(
   end
 
   // ==========================================================================
-  // All-lane group sums
+  // All-lane sums
   // ==========================================================================
 
-  node_t near_padded[SUM_NODES*SUM_GROUP];
-  node_t wide_padded[SUM_NODES*SUM_GROUP];
-  node_t node_near_next[SUM_NODES];
-  node_t node_wide_next[SUM_NODES];
-  node_t node_near[SUM_NODES];
-  node_t node_wide[SUM_NODES];
-  logic  node_acc;
-  logic  node_last;
+  logic             node_acc;
+  logic             node_last;
+  logic [SUM_W-1:0] near_total;
+  logic [SUM_W-1:0] wide_total;
 
-  // Lag 1 is the pair product and lag 4 at four lanes the lag product, so
-  // only the flank and outer products are added for the all-lane sums.
-  always_comb begin
-    near_padded = '{default: '0};
-    wide_padded = '{default: '0};
-    for (int lane = 0; lane < LANES; lane++) begin
-      if (lag_two) begin
-        near_padded[lane] = NODE_W'(term_pair[lane]);
-        wide_padded[lane] = NODE_W'(term_flank[lane]);
-      end else begin
-        near_padded[lane] = NODE_W'(term_flank[lane]);
-        wide_padded[lane] = (LANES == 4) ? NODE_W'(term_lag[lane]) : NODE_W'(term_outer[lane]);
-      end
-    end
-
-    // Lane 1's lag-3 partner lies past the guard word, so lane 0 counts twice.
-    if (LANES == 2) begin
-      wide_padded[0] = NODE_W'(term_flank[0]) <<< 1;
-    end
-  end
-
-  always_comb begin
-    for (int node = 0; node < SUM_NODES; node++) begin
-      node_near_next[node] = '0;
-      node_wide_next[node] = '0;
-      for (int slot = 0; slot < SUM_GROUP; slot++) begin
-        node_near_next[node] += near_padded[node*SUM_GROUP+slot];
-        node_wide_next[node] += wide_padded[node*SUM_GROUP+slot];
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    node_near <= node_near_next;
-    node_wide <= node_wide_next;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      node_acc  <= 1'b0;
-      node_last <= 1'b0;
-    end else begin
-      node_acc  <= term_acc;
-      node_last <= term_last;
-    end
-  end
+  chg_stats_sums #(
+      .CFG      (CFG),
+      .product_t(product_t)
+  ) u_sums (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .lag_two    (lag_two),
+      .term_pair  (term_pair),
+      .term_lag   (term_lag),
+      .term_flank (term_flank),
+      .term_outer (term_outer),
+      .term_acc   (term_acc),
+      .term_last  (term_last),
+      .window_done(window_done),
+      .node_acc   (node_acc),
+      .node_last  (node_last),
+      .near_total (near_total),
+      .wide_total (wide_total)
+  );
 
   // ==========================================================================
   // Accumulate stage
@@ -271,42 +229,29 @@ module chg_stats #(
 
   typedef logic [POWER_W-1:0] power_term_t;
   typedef logic [PAIR_W-1:0] pair_term_t;
-  typedef logic [SUM_W-1:0] sum_term_t;
 
-  power_term_t                             power_term   [    LANES];
-  pair_term_t                              pair_term    [    LANES];
-  pair_term_t                              lag_term     [    LANES];
-  pair_term_t                              far_term     [    LANES];
-  sum_term_t                               near_term    [SUM_NODES];
-  sum_term_t                               wide_term    [SUM_NODES];
-  logic signed [               MEAN_W-1:0] mean_sum     [    LANES];
-  logic signed [               MEAN_W-1:0] alt_sum      [    LANES];
-  logic        [          POWER_LOW_W-1:0] power_low    [    LANES];
-  logic        [         POWER_HIGH_W-1:0] power_high   [    LANES];
-  logic                                    power_carry  [    LANES];
-  logic        [           PAIR_LOW_W-1:0] pair_low     [    LANES];
-  logic        [          PAIR_HIGH_W-1:0] pair_high    [    LANES];
-  logic                                    pair_carry   [    LANES];
-  logic        [           PAIR_LOW_W-1:0] lag_low      [    LANES];
-  logic        [          PAIR_HIGH_W-1:0] lag_high     [    LANES];
-  logic                                    lag_carry    [    LANES];
-  logic        [           PAIR_LOW_W-1:0] far_low      [    LANES];
-  logic        [          PAIR_HIGH_W-1:0] far_high     [    LANES];
-  logic                                    far_carry    [    LANES];
-  logic        [            SUM_LOW_W-1:0] near_low;
-  logic        [           SUM_HIGH_W-1:0] near_high;
-  logic        [          SUM_CARRY_W-1:0] near_carry;
-  logic        [            SUM_LOW_W-1:0] wide_low;
-  logic        [           SUM_HIGH_W-1:0] wide_high;
-  logic        [          SUM_CARRY_W-1:0] wide_carry;
-  logic        [SUM_CARRY_W+SUM_LOW_W-1:0] near_low_next;
-  logic        [           SUM_HIGH_W-1:0] near_high_next;
-  logic        [SUM_CARRY_W+SUM_LOW_W-1:0] wide_low_next;
-  logic        [           SUM_HIGH_W-1:0] wide_high_next;
-  logic        [              COUNT_W-1:0] clip_sum;
-  logic        [              COUNT_W-1:0] sat_sum;
-  logic                                    aborted;
-  blk_info_t                               window_info;
+  power_term_t                    power_term  [LANES];
+  pair_term_t                     pair_term   [LANES];
+  pair_term_t                     lag_term    [LANES];
+  pair_term_t                     far_term    [LANES];
+  logic signed [      MEAN_W-1:0] mean_sum    [LANES];
+  logic signed [      MEAN_W-1:0] alt_sum     [LANES];
+  logic        [ POWER_LOW_W-1:0] power_low   [LANES];
+  logic        [POWER_HIGH_W-1:0] power_high  [LANES];
+  logic                           power_carry [LANES];
+  logic        [  PAIR_LOW_W-1:0] pair_low    [LANES];
+  logic        [ PAIR_HIGH_W-1:0] pair_high   [LANES];
+  logic                           pair_carry  [LANES];
+  logic        [  PAIR_LOW_W-1:0] lag_low     [LANES];
+  logic        [ PAIR_HIGH_W-1:0] lag_high    [LANES];
+  logic                           lag_carry   [LANES];
+  logic        [  PAIR_LOW_W-1:0] far_low     [LANES];
+  logic        [ PAIR_HIGH_W-1:0] far_high    [LANES];
+  logic                           far_carry   [LANES];
+  logic        [     COUNT_W-1:0] clip_sum;
+  logic        [     COUNT_W-1:0] sat_sum;
+  logic                           aborted;
+  blk_info_t                      window_info;
 
   // terms at accumulator width
   always_comb begin
@@ -315,25 +260,6 @@ module chg_stats #(
       pair_term[lane]  = PAIR_W'(term_pair[lane]);
       lag_term[lane]   = PAIR_W'(term_lag[lane]);
       far_term[lane]   = PAIR_W'(term_far[lane]);
-    end
-    for (int node = 0; node < SUM_NODES; node++) begin
-      near_term[node] = SUM_W'(node_near[node]);
-      wide_term[node] = SUM_W'(node_wide[node]);
-    end
-  end
-
-  // The group sums of a word go into one split sum. The low half carries up
-  // to SUM_NODES into the high half.
-  always_comb begin
-    near_low_next  = (SUM_CARRY_W + SUM_LOW_W)'(near_low);
-    wide_low_next  = (SUM_CARRY_W + SUM_LOW_W)'(wide_low);
-    near_high_next = near_high + SUM_HIGH_W'(near_carry);
-    wide_high_next = wide_high + SUM_HIGH_W'(wide_carry);
-    for (int node = 0; node < SUM_NODES; node++) begin
-      near_low_next += (SUM_CARRY_W + SUM_LOW_W)'(near_term[node][SUM_LOW_W-1:0]);
-      wide_low_next += (SUM_CARRY_W + SUM_LOW_W)'(wide_term[node][SUM_LOW_W-1:0]);
-      near_high_next += near_term[node][SUM_W-1:SUM_LOW_W];
-      wide_high_next += wide_term[node][SUM_W-1:SUM_LOW_W];
     end
   end
 
@@ -414,30 +340,6 @@ module chg_stats #(
     end
   end
 
-  // all-lane sums, one stage behind the lane sums
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      near_low   <= '0;
-      near_high  <= '0;
-      near_carry <= '0;
-      wide_low   <= '0;
-      wide_high  <= '0;
-      wide_carry <= '0;
-    end else if (window_done) begin
-      near_low   <= '0;
-      near_high  <= '0;
-      near_carry <= '0;
-      wide_low   <= '0;
-      wide_high  <= '0;
-      wide_carry <= '0;
-    end else if (node_acc) begin
-      {near_carry, near_low} <= near_low_next;
-      {wide_carry, wide_low} <= wide_low_next;
-      near_high              <= near_high_next;
-      wide_high              <= wide_high_next;
-    end
-  end
-
   // block attributes of the window, taken with its first word
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -469,8 +371,6 @@ module chg_stats #(
   logic [ PAIR_W-1:0] pair_total [LANES];
   logic [ PAIR_W-1:0] lag_total  [LANES];
   logic [ PAIR_W-1:0] far_total  [LANES];
-  logic [  SUM_W-1:0] near_total;
-  logic [  SUM_W-1:0] wide_total;
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
@@ -479,8 +379,6 @@ module chg_stats #(
       lag_total[lane]   = {lag_high[lane] + PAIR_HIGH_W'(lag_carry[lane]), lag_low[lane]};
       far_total[lane]   = {far_high[lane] + PAIR_HIGH_W'(far_carry[lane]), far_low[lane]};
     end
-    near_total = {near_high + SUM_HIGH_W'(near_carry), near_low};
-    wide_total = {wide_high + SUM_HIGH_W'(wide_carry), wide_low};
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -552,7 +450,6 @@ module chg_stats #(
   endfunction
 
   logic check_fit;
-  logic check_sum_fit;
   logic check_clear;
 
   always_comb begin
@@ -563,8 +460,6 @@ module chg_stats #(
     logic signed [CHECK_W-1:0] pair_wide;
     logic signed [CHECK_W-1:0] lag_wide;
     logic signed [CHECK_W-1:0] far_wide;
-    logic signed [CHECK_W-1:0] near_wide;
-    logic signed [CHECK_W-1:0] wide_wide;
     check_fit   = 1'b1;
     check_clear = (clip_sum == '0) && (sat_sum == '0) && !aborted;
     for (int lane = 0; lane < LANES; lane++) begin
@@ -584,15 +479,6 @@ module chg_stats #(
       check_clear &= (lag_low[lane] == '0) && (lag_high[lane] == '0) && !lag_carry[lane];
       check_clear &= (far_low[lane] == '0) && (far_high[lane] == '0) && !far_carry[lane];
     end
-    near_wide = CHECK_W'($signed(near_total));
-    wide_wide = CHECK_W'($signed(wide_total));
-    for (int node = 0; node < SUM_NODES; node++) begin
-      near_wide += CHECK_W'(node_near[node]);
-      wide_wide += CHECK_W'(node_wide[node]);
-    end
-    check_sum_fit = fits(near_wide, SUM_W) && fits(wide_wide, SUM_W);
-    check_clear &= (near_low == '0) && (near_high == '0) && (near_carry == '0);
-    check_clear &= (wide_low == '0) && (wide_high == '0) && (wide_carry == '0);
   end
 
   // Single-adder references of the split sums. The all-lane references are
@@ -689,10 +575,6 @@ module chg_stats #(
   a_no_overflow :
   assert property (term_acc |-> check_fit)
   else $error("chg_stats: accumulator overflow");
-
-  a_no_sum_overflow :
-  assert property (node_acc |-> check_sum_fit)
-  else $error("chg_stats: all-lane accumulator overflow");
 
   a_split_sums :
   assert property (check_split)

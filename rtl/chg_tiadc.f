@@ -11,6 +11,7 @@ rtl/chg_framer.sv
 rtl/chg_lane_fir.sv
 rtl/chg_correct.sv
 rtl/chg_bank.sv
+rtl/chg_stats_sums.sv
 rtl/chg_stats.sv
 rtl/chg_error_norm.sv
 rtl/chg_error_mult.sv
