@@ -378,7 +378,8 @@ The points still missed are listed below. ``make coverage`` writes them to
 * A weight saturated at its negative limit and the default arm of the
   product issue (``chg_error_figures``).
 * The four-lane forms of the figures and of the all-lane sums, since no
-  four-lane build is in the list (``chg_error_figures``, ``chg_stats``).
+  four-lane build is in the list (``chg_error_figures``,
+  ``chg_stats_sums``).
 * The holes of the gear and clamp windows in the address decode and the
   default arms of the two statistics read-back selectors (``chg_regs``).
 
@@ -601,7 +602,8 @@ lands a reverted bank.
 5.3 Statistics accumulator widths
 ---------------------------------
 
-The harness ``formal/chg_stats_formal.sv`` drives ``chg_stats`` at b2w8c14
+The harness ``formal/chg_stats_formal.sv`` drives ``chg_stats`` (with its
+all-lane sums unit ``chg_stats_sums``) at b2w8c14
 with free output words and counts the words added since the last clear. It
 assumes that no word is added beyond 2^24 per window, the longest block, which
 the framer guarantees and ``a_window_length`` checks in simulation.
