@@ -602,11 +602,11 @@ lands a reverted bank.
 5.3 Statistics accumulator widths
 ---------------------------------
 
-The harness ``formal/chg_stats_formal.sv`` drives ``chg_stats`` (with its
-all-lane sums unit ``chg_stats_sums``) at b2w8c14
-with free output words and counts the words added since the last clear. It
-assumes that no word is added beyond 2^24 per window, the longest block, which
-the framer guarantees and ``a_window_length`` checks in simulation.
+The harness ``formal/chg_stats_formal.sv`` drives ``chg_stats``, with its
+all-lane sums unit ``chg_stats_sums``, at b2w8c14 with free output words and
+counts the words added since the last clear. It assumes that no word is added
+beyond 2^24 per window, the longest block, which the framer guarantees and
+``a_window_length`` checks in simulation.
 
 The property ``f_accumulators_bounded`` is the inductive bound: every lane's
 mean and alternating sums lie within the word count times 2^(W-1), its power,
