@@ -38,6 +38,8 @@ import sys
 import tempfile
 import zlib
 
+from run_tests import cfg_of, outcome, seed_of
+
 # fixed operator list: (name, pattern, replacement)
 OPERATORS = [
     ("eq-to-ne", r"==", "!="),
@@ -272,10 +274,6 @@ def locate(lines, row):
     return min(matches, key=lambda number: abs(number - index))
 
 
-def cfg_of(build):
-    return "CFG_DEFAULT" if build == "default" else "CFG_" + build.upper()
-
-
 def module_at(lines, index):
     names = [re.match(r"\s*module\s+(\w+)", line) for line in lines[:index + 1]]
     return [name.group(1) for name in names if name][-1]
@@ -426,8 +424,8 @@ def run_test(test, work, args):
             elif word.startswith("rtl/"):
                 word = os.path.join(work, word)
             handle.write(word + "\n")
-    seed = zlib.crc32(seed_name.encode()) & 0x7FFFFFFF
-    command = args.command.format(filelist=filelist, top=top, cfg=cfg_of(build), seed=seed, seed_name=seed_name,
+    command = args.command.format(filelist=filelist, top=top, cfg=cfg_of(build), seed=seed_of(seed_name),
+                                  seed_name=seed_name,
                                   test=name, plusargs=" ".join(plusargs))
     try:
         result = subprocess.run(command, shell=True, capture_output=True, text=True, timeout=args.timeout)
@@ -444,9 +442,7 @@ def run_baseline(test, work, args):
     # a pass as the test runner counts it
     copy_rtl(work)
     code, output = run_test(test, work, args)
-    verdicts = re.findall(r"^(PASS|FAIL)", output, re.M)
-    reported = re.search(r"^(ERROR|%Error)", output, re.M)
-    return code == 0 and "PASS" in verdicts and "FAIL" not in verdicts and not reported
+    return outcome(output, code)[0]
 
 
 def run_row(row, args):

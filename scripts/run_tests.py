@@ -98,6 +98,12 @@ def run_one(test, args, verilator_bins):
         code = -1
     with open(os.path.join(work, "output.txt"), "w") as handle:
         handle.write(command + "\n" + output)
+    passed, verdict = outcome(output, code)
+    return {"name": name, "passed": passed, "code": code, "verdict": verdict}
+
+
+def outcome(output, code):
+    """Pass flag and verdict line of one run's output and exit code."""
     verdict_lines = [line for line in output.splitlines() if line.startswith(("PASS", "FAIL"))]
     # an assertion or check reported by the simulator fails the test whatever its verdict line says
     reported = [line for line in output.splitlines() if line.startswith(("ERROR", "%Error"))]
@@ -106,7 +112,7 @@ def run_one(test, args, verilator_bins):
     verdict = verdict_lines[-1] if verdict_lines else "no verdict line"
     if reported and code == 0:
         verdict = reported[0]
-    return {"name": name, "passed": passed, "code": code, "verdict": verdict}
+    return passed, verdict
 
 
 def bench_of(test):
