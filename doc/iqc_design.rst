@@ -369,8 +369,10 @@ At the end of the sequence:
 
 The active bank feeds R2 and is read only. The shadow bank is written by the
 sequence or by software and swapped in at a block start. The last-good bank
-is the leakage target and the revert source. All three are flops, reset to
-zero, and lie within the clamps in force at every clock.
+is the leakage target and the revert source. All three are flops and reset
+to zero. The active and last-good banks lie within the clamps in force at
+every clock, and so does the shadow bank except for fields written by software
+since the last commit, which the next commit saturates.
 
 7.2 Commit and clamps
 ---------------------
