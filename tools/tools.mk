@@ -9,8 +9,10 @@
 SIM_BIN      ?= poppy
 # $(call sim_run,FILELIST,C_SOURCES,TOP,SEED,DEFINES_AND_PLUSARGS)
 sim_run       = $(SIM_BIN) sim -f $(1) $(2) --c-include include --top $(3) --seed $(4) --build-threads 2 $(5)
-# random start state of the design under test
-sim_random    = --two-state=random:$(1) --two-state-module chg_tiadc
+# random start state of the design under test: $(call sim_random,SEED) for the
+# calibration engine, $(call sim_random_of,SEED,MODULE) for another top
+sim_random    = $(call sim_random_of,$(1),chg_tiadc)
+sim_random_of = --two-state=random:$(1) --two-state-module $(2)
 sim_define    = +define+$(1)
 
 # ----------------------------------------------------------------------------
