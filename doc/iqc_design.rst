@@ -326,8 +326,9 @@ its step state unchanged. Otherwise, with s the sign of the error:
 
 .. code-block:: text
 
-   if last sign != 0 and s != last sign:   q' = q - 1, run' = 1
-   else if run + 1 >= UP_RUN:              q' = q + 1, run' = 0
+   d = +1 in sign mode, -1 in magnitude mode
+   if last sign != 0 and s != last sign:   q' = q - d, run' = 1
+   else if run + 1 >= UP_RUN:              q' = q + d, run' = 0
    else:                                   q' = q,     run' = run + 1
    q' = min(max(q', Q_MIN), Q_MAX),  last sign' = s
 
@@ -339,6 +340,9 @@ its step state unchanged. Otherwise, with s the sign of the error:
    if LEAK_SHIFT != 0:  b = b - sgn(b - g) * floor(|b - g| / 2^LEAK_SHIFT)
    new value = min(max(b, MIN), MAX)
 
+In sign mode q is the log2 of the step and in magnitude mode an extra right
+shift, so in both modes a sign change makes the step smaller and a run of
+UP_RUN errors of one sign makes it larger, as in the multiple-step-size rule.
 p2(x) is the largest power of two not above x, and zero for x = 0. MIN and MAX
 are the clamps in force for the field's class. The sign-mode step is a power
 of two, as in dichotomous coordinate descent, capped where the block's own
@@ -427,13 +431,13 @@ UP_RUN                  3                3
 LEAK_SHIFT              8                8
 offset sign steps       0, 10, 8         0, 3, 2
 tap sign steps          2, 12, 10        2, 5, 4
-offset magnitude steps  0, 3, 0          3, 3, 3
-tap magnitude steps     0, 3, 0          4, 4, 4
+offset magnitude steps  0, 3, 0          2, 4, 3
+tap magnitude steps     0, 3, 0          2, 4, 3
 GOOD_BOUND              0x4000 (0.25)    0x2000 (0.125)
 BAD_BOUND               0x10000 (1.0)    0x8000 (0.5)
 ======================  ===============  ===============
 
 Step bounds are given as Q_MIN, Q_MAX and Q_INIT. The qualifier resets to
 LOW_POWER = 2W - 17 (about -48 dBFS), IMPROPER_SHIFT = 2 (one quarter),
-CLIP_LIMIT = 16, REVERT_COUNT = 4 and ACQ_UPDATES = 24. Adaptation resets
+CLIP_LIMIT = 16, REVERT_COUNT = 4 and ACQ_UPDATES = 48. Adaptation resets
 disabled and in magnitude mode.

@@ -203,7 +203,7 @@ METRIC           31:0    METRIC          0        guard metric, 16 fraction bits
 QUAL             6:0     LOW_POWER       2W-17    signed, log2 of the mean power
 QUAL             11:8    IMPROPER_SHIFT  2
 QUAL             15:12   REVERT_COUNT    4        0 never reverts
-QUAL             31:16   ACQ_UPDATES     24
+QUAL             31:16   ACQ_UPDATES     48
 CLIP_LIMIT       27:0    CLIP_LIMIT      16
 gear word 0      4:0     BLOCK_LOG2      12, 16   written values limited to 8 .. 24
 gear word 0      10:8    UP_RUN          3

@@ -226,7 +226,7 @@ package chg_iqc_pkg;
   localparam int LEAK_SHIFT_RESET   = 8;
   localparam int IMPROPER_SHIFT     = 2;
   localparam int REVERT_COUNT_RESET = 4;
-  localparam int ACQ_UPDATES_RESET  = 24;
+  localparam int ACQ_UPDATES_RESET  = 48;
   localparam int CLIP_LIMIT_RESET   = 16;
 
   // (q_min, q_max, q_init) of offsets and taps; sign-mode figures are for
@@ -234,7 +234,7 @@ package chg_iqc_pkg;
   localparam int SIGN_ACQ_BASE[NUM_CLASSES][3] = '{'{0, 10, 8}, '{2, 12, 10}};
   localparam int SIGN_TRK_BASE[NUM_CLASSES][3] = '{'{0, 3, 2}, '{2, 5, 4}};
   localparam int MAG_ACQ_RESET[NUM_CLASSES][3] = '{'{0, 3, 0}, '{0, 3, 0}};
-  localparam int MAG_TRK_RESET[NUM_CLASSES][3] = '{'{3, 3, 3}, '{4, 4, 4}};
+  localparam int MAG_TRK_RESET[NUM_CLASSES][3] = '{'{2, 4, 3}, '{2, 4, 3}};
   localparam int STEP_BASE_COEF_W              = 18;
 
   // guard bounds at METRIC_FRAC fraction bits
