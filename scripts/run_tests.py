@@ -6,8 +6,9 @@
 
 List lines are ``build test seed_name [plusarg ...]``; ``#`` starts a comment.
 A test passes only when the command exits 0 and its output holds a line that
-starts with ``PASS``. A test named in dv/tests/known_failures.list is run and
-reported, but its failure does not fail the run.
+starts with ``PASS``. A test named in the known-failure list (--known, the
+calibration engine's list by default) is run and reported, but its failure
+does not fail the run.
 """
 
 import argparse
@@ -156,12 +157,13 @@ def main():
     parser.add_argument("--command", default="")
     parser.add_argument("--verilator", action="store_true")
     parser.add_argument("--coverage", action="store_true")
+    parser.add_argument("--known", default=KNOWN_FAILURES)
     args = parser.parse_args()
 
     tests = read_list(args.list)
     if not tests:
         sys.exit(f"{args.list}: no tests")
-    known = read_known(KNOWN_FAILURES)
+    known = read_known(args.known)
     verilator_bins = build_verilator({bench_of(t) for t in tests}, args) if args.verilator else {}
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
