@@ -202,7 +202,7 @@ After each snapshot a sequence forms the block's figures, judges the block,
 and writes the updated fields to the shadow bank. M = n + log2(S) is the log2
 of the number of window samples. tz(x, s) is x divided by 2^s and rounded
 toward zero for s >= 0, and x times 2^-s for s < 0. L(x) is the position of
-the most significant one of x > 0.
+the most significant one of x > 0, and L(0) = 0.
 
 6.1 Means and offset errors
 ---------------------------
@@ -287,8 +287,9 @@ After the block: a revert clears the bad run and the armed flag, returns the
 gear to acquisition and clears the update count. Otherwise a qualified block
 sets the bad run to bad_run + 1 (saturating at 15) when bad and to zero when
 not, and a good block sets the armed flag. A block whose taps move in
-acquisition adds one to the update count, and when the count reaches
-ACQ_UPDATES the gear moves to tracking and the count clears. Reset, a revert
+acquisition adds one to the update count, and when the new count is at least
+ACQ_UPDATES the gear moves to tracking and the count clears (so 0 and 1 both
+leave acquisition at the first update). Reset, a revert
 and a commit clear the armed flag, so a slow acquisition from reset is never
 reverted.
 
@@ -375,8 +376,10 @@ The active bank feeds R2 and is read only. The shadow bank is written by the
 sequence or by software and swapped in at a block start. The last-good bank
 is the leakage target and the revert source. All three are flops and reset
 to zero. The active and last-good banks lie within the clamps in force at
-every clock, and so does the shadow bank except for fields written by software
-since the last commit, which the next commit saturates.
+every clock, with one exception: from a commit to its swap the active bank
+lies within the clamps that were in force before the commit. The shadow bank
+lies within the clamps in force except for fields written by software since
+the last commit, which the next commit saturates.
 
 7.2 Commit and clamps
 ---------------------
@@ -386,7 +389,9 @@ CTRL.COMMIT. At the edge that ends the commit's cycle, every shadow field is
 saturated to the staged clamps, the staged clamps come into force, the
 clamped shadow bank is also copied to the last-good bank, the armed flag and
 the bad run clear, and a swap is requested. Clamps written by software are
-staged until that commit. The gear and the step state do not change.
+staged until that commit. The gear and the step state do not change. A commit
+while a staged minimum lies above its maximum ends with an error and has no
+effect.
 
 7.3 Ownership
 -------------
@@ -396,11 +401,13 @@ the sequence of an enabled block runs. Software writes to the shadow bank or
 the staged clamps, and a commit, end with an error and have no effect while
 the engine owns the shadow bank or while a swap is pending.
 
-A block is enabled when CTRL.ENABLE is set in the cycle of its first beat and
-no commit waits past that block start: a block start at which a commit is
-pending but the swap is not decided, or in whose cycle a commit completes, is
-not enabled. A loaded bank therefore runs unchanged for one full block before
-the first update.
+A block is enabled when CTRL.ENABLE is set in the cycle of its first beat,
+no commit waits past that block start and no sequence is running. A block
+start at which a commit is pending but the swap is not decided, in whose cycle
+a commit completes, or at which the previous block's sequence is still busy,
+is not enabled. A loaded bank therefore runs unchanged for one full block
+before the first update, and a restart that cuts a guard never lets two
+sequences write the shadow bank around one pending swap.
 
 8. Settings and timing of block results
 =======================================

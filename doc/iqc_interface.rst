@@ -92,8 +92,11 @@ An access ends with ``pslverr`` high, and has no effect, when:
 * a write has ``pstrb`` other than all ones,
 * a write to the shadow bank or the staged clamps, or a write of CTRL with
   COMMIT set, meets the engine owning the shadow bank or a pending swap
-  (design specification, section 7.3); a CTRL write refused this way changes
-  no bit of CTRL.
+  (design specification, section 7.3),
+* a write of CTRL with COMMIT set while a staged clamp minimum lies above its
+  maximum.
+
+A CTRL write refused for either reason changes no bit of CTRL.
 
 4.3 Requests that meet
 ----------------------
