@@ -8,6 +8,9 @@
 // and width functions unused.
 lint_off -rule UNUSEDPARAM  -file "*/chg_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*/chg_pkg.sv"
+lint_off -rule UNUSEDPARAM  -file "*/chg_iqc_pkg.sv"
+lint_off -rule UNUSEDSIGNAL -file "*/chg_iqc_pkg.sv"
+lint_off -rule UNUSEDPARAM  -file "*/chg_iqc_regs_pkg.sv"
 
 // The error former reads only the snapshot and qualifier fields of its own
 // step, from the settings and from its copy of them; the sat count and the
