@@ -21,7 +21,7 @@ module chg_iqc_input #(
     input  chg_iqc_pkg::qual_cfg_t                   qual,
     input  logic                                     restart,         // accepted RESTART write, this cycle
     input  logic                                     commit,          // accepted commit, this cycle
-    input  logic                                     commit_pending,
+    input  logic                                     swap_pending,
     input  logic                                     swap_ready,      // pending and settled
     // pipeline
     output beat_t                                    beat,            // R0
@@ -171,12 +171,19 @@ module chg_iqc_input #(
   // Block settings and swap decision
   // ==========================================================================
 
+  // A restart in the deciding cycle gives a second block start in the next
+  // cycle, while the swap is still pending, so that start may not decide it
+  // again.
+  logic swap_decided;
+
+  assign swap_decided = swap_ready && !swap_load;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       blk_cfg     <= '0;
       window_last <= '0;
     end else if (start_now) begin
-      blk_cfg.enabled   <= enable && !commit && !(commit_pending && !swap_ready) && !seq_busy;
+      blk_cfg.enabled   <= enable && !commit && !(swap_pending && !swap_decided) && !seq_busy;
       blk_cfg.magnitude <= magnitude;
       blk_cfg.gear      <= gear;
       blk_cfg.gears     <= gears;
@@ -190,7 +197,7 @@ module chg_iqc_input #(
     if (!rst_n) begin
       swap_load <= 1'b0;
     end else begin
-      swap_load <= start_now && swap_ready;
+      swap_load <= start_now && swap_decided;
     end
   end
 
