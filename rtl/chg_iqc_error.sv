@@ -359,12 +359,34 @@ module chg_iqc_error #(
   lag_value_t sel_iq_q;
   lag_value_t sel_qi_q;
 
+  // lag select as a loop, so no index can pass the array on builds whose
+  // T is not a power of two
+  lag_value_t issue_ii;
+  lag_value_t issue_qq;
+  lag_value_t issue_iq;
+  lag_value_t issue_qi;
+
+  always_comb begin
+    issue_ii = snap.lag[0].ii;
+    issue_qq = snap.lag[0].qq;
+    issue_iq = snap.lag[0].iq;
+    issue_qi = snap.lag[0].qi;
+    for (int lag = 1; lag < CFG.taps; lag++) begin
+      if (issue.lag == $bits(issue.lag)'(lag)) begin
+        issue_ii = snap.lag[lag].ii;
+        issue_qq = snap.lag[lag].qq;
+        issue_iq = snap.lag[lag].iq;
+        issue_qi = snap.lag[lag].qi;
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (issue.valid) begin
-      sel_ii_q <= snap.lag[issue.lag].ii;
-      sel_qq_q <= snap.lag[issue.lag].qq;
-      sel_iq_q <= snap.lag[issue.lag].iq;
-      sel_qi_q <= snap.lag[issue.lag].qi;
+      sel_ii_q <= issue_ii;
+      sel_qq_q <= issue_qq;
+      sel_iq_q <= issue_iq;
+      sel_qi_q <= issue_qi;
     end
   end
 
