@@ -160,9 +160,11 @@ takes place at the block start and the first window sample has T - 1 samples
 of the same block before it.
 
 A swap is decided in the cycle t_b in which the block's first beat is
-presented. It takes place when a swap is pending in cycle t_b and the shadow
+presented. It takes place when a swap is pending in cycle t_b, the shadow
 bank was not written at the edge that ended cycle t_b - 1, because the shadow
-bank's constant e is formed in the two cycles after each write. The active
+bank's constant e is formed in the two cycles after each write, and no swap
+was decided in cycle t_b - 1 (a restart can make two block starts in
+consecutive cycles while one swap is pending). The active
 bank and its e are then loaded from the shadow bank at the edge that ends
 cycle t_b + 1, when the first beat enters R1, so it is the first beat filtered
 with the new bank, and every sample is filtered by exactly one bank. A pending
@@ -277,25 +279,32 @@ sequence runs:
 .. code-block:: text
 
    qualified = no reason holds
-   bad       = qualified and metric > BAD_BOUND
+   judged    = qualified, or improper is the only reason
+   bad       = judged and metric > BAD_BOUND
    revert    = armed and bad and REVERT_COUNT != 0 and bad_run + 1 >= REVERT_COUNT
    good      = qualified and not revert and metric <= GOOD_BOUND
    taps move    = qualified and not revert
    offsets move = not disabled and not clipping and not revert
 
 After the block: a revert clears the bad run and the armed flag, returns the
-gear to acquisition and clears the update count. Otherwise a qualified block
-sets the bad run to bad_run + 1 (saturating at 15) when bad and to zero when
-not, and a good block sets the armed flag. A block whose taps move in
+gear to acquisition and clears the update count. Otherwise a judged block sets
+the bad run to bad_run + 1 (saturating at 15) when bad and to zero when not,
+and a good block sets the armed flag. A block frozen only as improper is
+judged because a bank that has run away (a tap near 0.09 at the default
+IMPROPER_SHIFT) makes its own output improper, and its taps would otherwise
+stay frozen for good. A real-valued input can therefore cause one revert to
+the last-good bank after a good period, which the disarm then stops. A block whose taps move in
 acquisition adds one to the update count, and when the new count is at least
 ACQ_UPDATES the gear moves to tracking and the count clears (so 0 and 1 both
 leave acquisition at the first update). Reset, a revert
 and a commit clear the armed flag, so a slow acquisition from reset is never
 reverted.
 
-On a gear change every field's step exponent q is set to the new gear's
-Q_INIT of its class in the block's mode, and its last sign and run are
-cleared.
+On a gear change and on every revert, each field's step exponent q is set to
+the new gear's Q_INIT of its class in the block's mode (the mode of the block
+whose sequence makes the change), and its last sign and run are cleared. A
+mode change alone keeps q, and the next update moves it into the new mode's
+bounds.
 
 6.5 Field errors
 ----------------
@@ -313,8 +322,10 @@ im w[k]        -ci(k)       L(h) - C
 =============  ===========  =================
 
 For one tap and a single complex tone the update's loop gain is J / 2^(L(h) +
-1 + q) <= 1/2^q, and on white noise h is close to 2P, the tap Jacobian is 2P,
-and q = 0 is close to a Newton step.
+1 + q) <= 1/2^q. On white noise h is close to 2P, the Jacobian of w[0] is 2P
+and that of the other taps P, so at q = 0 the loop gain is 1/2 to 1 for w[0]
+and 1/4 to 1/2 for the others. On band-limited inputs the Jacobian has
+eigenvalues near zero, which adapt slowly (section 9).
 
 6.6 Field update
 ----------------
@@ -402,10 +413,10 @@ the staged clamps, and a commit, end with an error and have no effect while
 the engine owns the shadow bank or while a swap is pending.
 
 A block is enabled when CTRL.ENABLE is set in the cycle of its first beat,
-no commit waits past that block start and no sequence is running. A block
-start at which a commit is pending but the swap is not decided, in whose cycle
-a commit completes, or at which the previous block's sequence is still busy,
-is not enabled. A loaded bank therefore runs unchanged for one full block
+no swap waits past that block start and no sequence is running. A block start
+at which a swap is pending but not decided, in whose cycle a commit
+completes, or at which the previous block's sequence is still busy, is not
+enabled. A loaded bank therefore runs unchanged for one full block
 before the first update, and a restart that cuts a guard never lets two
 sequences write the shadow bank around one pending swap.
 
@@ -440,11 +451,19 @@ offset sign steps       0, 10, 8         0, 3, 2
 tap sign steps          2, 12, 10        2, 5, 4
 offset magnitude steps  0, 3, 0          2, 4, 3
 tap magnitude steps     0, 3, 0          2, 4, 3
-GOOD_BOUND              0x4000 (0.25)    0x2000 (0.125)
-BAD_BOUND               0x10000 (1.0)    0x8000 (0.5)
+GOOD_BOUND              0x4000 (0.25)    0x1000 (0.0625)
+BAD_BOUND               0x10000 (1.0)    0x2000 (0.125)
 ======================  ===============  ===============
 
 Step bounds are given as Q_MIN, Q_MAX and Q_INIT. The qualifier resets to
 LOW_POWER = 2W - 17 (about -48 dBFS), IMPROPER_SHIFT = 2 (one quarter),
 CLIP_LIMIT = 16, REVERT_COUNT = 4 and ACQ_UPDATES = 48. Adaptation resets
 disabled and in magnitude mode.
+
+The guard bounds follow the metric's spread. On symmetric noise the estimate
+alone reads up to 0.15 at n = 12 and 0.03 at n = 16 as a ratio (twice that
+as a metric), so the good bounds lie above those floors. The front end
+uncorrected at its limits reads 0.16 to 0.37 on one-sided noise, so the
+tracking bad bound lies below it and a lost correction is reverted, while the
+acquisition bad bound lies above every uncorrected input and acquisition from
+reset never reverts.

@@ -118,6 +118,9 @@ write of a setting and the first     the block uses the old value
 beat of a block
 RESTART and a valid beat             the beat belongs to the current block; the next valid beat
                                      starts a block
+shadow or clamp write and the first  the write is taken when the previous block does not own the
+beat of a block                      shadow bank; an enabled block's sequence later rewrites
+                                     every shadow field
 ===================================  ===========================================================
 
 A commit, shadow writes and clamp writes never meet an engine write, because
@@ -184,7 +187,7 @@ CTRL             8       COMMIT          0        write 1 to commit the shadow b
 CTRL             9       RESTART         0        write 1 to start a new block, reads 0
 CTRL             10      CLEAR_COUNTERS  0        write 1 to clear every counter, reads 0
 STATUS           0       ENGINE_OWNS     0        the engine owns the shadow bank
-STATUS           1       SWAP_PENDING    0        a swap waits for a block start
+STATUS           1       SWAP_PENDING    0        a swap waits, until the edge that loads it
 STATUS           2       COMMIT_PENDING  0        the pending swap is a commit
 STATUS           3       GEAR            0        0 acquisition, 1 tracking
 STATUS           4       ARMED           0        the guard may revert

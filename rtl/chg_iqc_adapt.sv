@@ -96,7 +96,7 @@ module chg_iqc_adapt #(
   logic reinit;
 
   assign moves  = (dec.taps || dec.offsets) && !dec.revert;
-  assign reinit = done && (dec.new_gear != dec.gear);
+  assign reinit = done && (dec.new_gear != dec.gear || dec.revert);
 
   // settings that only other units use
   logic unused_settings;

@@ -44,6 +44,7 @@ module chg_iqc_guard #(
   logic                 disabled;
   logic                 clipping;
   logic                 qualified;
+  logic                 judged;
   logic                 bad;
   logic                 revert;
   logic                 good;
@@ -63,7 +64,10 @@ module chg_iqc_guard #(
   assign disabled     = figures.reasons[REASON_DISABLED];
   assign clipping     = figures.reasons[REASON_CLIPPING];
   assign qualified    = figures.reasons == '0;
-  assign bad          = qualified && figures.metric > bad_bound;
+  // A block frozen only as improper still counts for the revert, because a
+  // bank that has run away makes its own output improper.
+  assign judged       = qualified || figures.reasons == NUM_REASONS'(1 << REASON_IMPROPER);
+  assign bad          = judged && figures.metric > bad_bound;
   assign run_ahead    = (BAD_RUN_W + 1)'(bad_run) + 1'b1;
   assign revert       = armed && bad && win_cfg.qual.revert_count != '0
       && run_ahead >= (BAD_RUN_W + 1)'(win_cfg.qual.revert_count);
@@ -83,6 +87,7 @@ module chg_iqc_guard #(
 
   decision_t decision_q;
   logic      block_qualified_q;
+  logic      block_judged_q;
   logic      block_bad_q;
   logic      block_count_q;
   logic      block_acq_done_q;
@@ -94,6 +99,7 @@ module chg_iqc_guard #(
     if (!rst_n) begin
       decision_q        <= '0;
       block_qualified_q <= 1'b0;
+      block_judged_q    <= 1'b0;
       block_bad_q       <= 1'b0;
       block_count_q     <= 1'b0;
       block_acq_done_q  <= 1'b0;
@@ -106,12 +112,14 @@ module chg_iqc_guard #(
       decision_q.gear     <= gear;
       decision_q.new_gear <= next_gear;
       block_qualified_q   <= qualified;
+      block_judged_q      <= judged;
       block_bad_q         <= bad;
       block_count_q       <= taps_move && gear == 1'(GEAR_ACQ);
       block_acq_done_q    <= acq_done;
     end else if (done) begin
       decision_q        <= '0;
       block_qualified_q <= 1'b0;
+      block_judged_q    <= 1'b0;
       block_bad_q       <= 1'b0;
       block_count_q     <= 1'b0;
       block_acq_done_q  <= 1'b0;
@@ -151,7 +159,7 @@ module chg_iqc_guard #(
     end else if (commit || (apply && decision_q.revert)) begin
       armed   <= 1'b0;
       bad_run <= '0;
-    end else if (apply && block_qualified_q) begin
+    end else if (apply && block_judged_q) begin
       armed <= armed || decision_q.good;
       if (!block_bad_q) begin
         bad_run <= '0;

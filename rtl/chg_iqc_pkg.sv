@@ -240,8 +240,8 @@ package chg_iqc_pkg;
   // guard bounds at METRIC_FRAC fraction bits
   localparam int GOOD_BOUND_ACQ = 32'h0000_4000;
   localparam int BAD_BOUND_ACQ  = 32'h0001_0000;
-  localparam int GOOD_BOUND_TRK = 32'h0000_2000;
-  localparam int BAD_BOUND_TRK  = 32'h0000_8000;
+  localparam int GOOD_BOUND_TRK = 32'h0000_1000;
+  localparam int BAD_BOUND_TRK  = 32'h0000_2000;
 
   function automatic logic [Q_W-1:0] q_limit(chg_iqc_cfg_t cfg, int value);
     int limited;
