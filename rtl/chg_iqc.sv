@@ -329,15 +329,15 @@ module chg_iqc #(
   logic check_quiet;
   logic check_engine_owns;
 
-  assign check_off         = !core_rst_n;
-  assign check_reset_low   = !rst_n;
-  assign check_engine_owns = blk_cfg.enabled || seq_enabled;
-
-  // The reset checks start at the first edge that sees the reset input low,
+  // The checks start at the first edge that sees the reset input low,
   // because a random start state holds no reset values before that edge.
   /* verilator lint_off PROCASSINIT */
   logic check_reset_seen = 1'b0;
   /* verilator lint_on PROCASSINIT */
+
+  assign check_off         = !core_rst_n || !check_reset_seen;
+  assign check_reset_low   = !rst_n;
+  assign check_engine_owns = blk_cfg.enabled || seq_enabled;
 
   always @(posedge clk) begin
     if (check_reset_low) begin
@@ -365,9 +365,12 @@ module chg_iqc #(
   else $error("chg_iqc: input beat accepted in reset");
 
   // streams
+  // The reset in the antecedent is the sampled one: a beat presented in the
+  // cycle that ends the reset is not taken, although disable iff already
+  // sees the block out of reset at that edge.
   a_latency :
   assert property (disable iff (check_off)
-    s_axis_tvalid |-> ##(LATENCY) m_axis_tvalid)
+    core_rst_n && s_axis_tvalid |-> ##(LATENCY) m_axis_tvalid)
   else $error("chg_iqc: input beat not on the output after the latency");
 
   a_idle_latency :
