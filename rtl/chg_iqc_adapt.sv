@@ -689,8 +689,10 @@ module chg_iqc_adapt #(
   assert property ((err_in.valid || check_busy) |-> $stable(dec) && $stable(win_cfg))
   else $error("chg_iqc_adapt: decision or settings changed while fields are in flight");
 
+  // a disabled block's sequence moves nothing, so a commit may land in it
   a_banks_held :
-  assert property (check_busy |-> $stable(active_fields) && $stable(good_fields) && $stable(clamp))
+  assert property (check_busy && (dec.taps || dec.offsets)
+      |-> $stable(active_fields) && $stable(good_fields) && $stable(clamp))
   else $error("chg_iqc_adapt: bank or clamps changed while fields are in flight");
 
   a_done_drained :

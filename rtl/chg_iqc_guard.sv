@@ -207,7 +207,7 @@ module chg_iqc_guard #(
 
   a_revert_alone :
   assert property (decision_q.valid && decision_q.revert |-> !decision_q.good && !decision_q.taps
-      && !decision_q.offsets && decision_q.new_gear == 1'(GEAR_ACQ) && block_qualified_q)
+      && !decision_q.offsets && decision_q.new_gear == 1'(GEAR_ACQ) && block_judged_q)
   else $error("chg_iqc_guard: revert with a move, a good block or tracking");
 
   a_taps_qualified :
