@@ -331,7 +331,8 @@ eigenvalues near zero, which adapt slowly (section 9).
 ----------------
 
 A field that moves is updated from its active value a, its last-good value g,
-its step exponent q, its last sign and its run. Bounds (Q_MIN, Q_MAX) are
+its step exponent q, its last sign and its run (q, last sign and run reset to zero). Bounds
+(Q_MIN, Q_MAX) are
 those of the field's class in the block's mode (sign or magnitude) and gear,
 and UP_RUN and LEAK_SHIFT those of the gear. A zero error leaves the field and
 its step state unchanged. Otherwise, with s the sign of the error:
@@ -433,8 +434,10 @@ With E the cycle in which the window's last beat is presented, the snapshot
 holds the block's sums from cycle E + 12 (SNAP_DELAY). The sequence is busy
 from cycle E + 1 to E + 99, and every result of the block (verdict, metric,
 counters, interrupt causes, gear, armed flag, bad run, swap request, shadow
-and last-good banks) is visible from cycle E + 100 (DONE_DELAY). Reads of the
-shadow bank while the sequence runs may return old or new values. The guard
+and last-good banks) is visible from cycle E + 100 (DONE_DELAY), so the
+sequence counts as writing the shadow bank at the edge that ends cycle E + 99
+for the swap decision of section 4. Reads of the shadow bank while the
+sequence runs may return old or new values. The guard
 of 128 beats lets every sequence end before the next block start.
 
 The reset values of the settings are given in the following table. Sign-mode

@@ -141,7 +141,9 @@ module chg_iqc_bank #(
 
   logic shadow_written;
 
-  // A request at the edge of a swap load stays pending for the next one.
+  // A request at the edge of a swap load stays pending for the next one. A
+  // block end that requests a swap counts as a shadow write, because the
+  // block's results all take effect at that edge.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       swap_pending   <= 1'b0;
@@ -150,7 +152,7 @@ module chg_iqc_bank #(
     end else begin
       swap_pending   <= (swap_pending && !swap_load) || commit || swap_request;
       commit_pending <= (commit_pending && !swap_load) || commit;
-      shadow_written <= shadow_write;
+      shadow_written <= shadow_write || swap_request;
     end
   end
 

@@ -1434,8 +1434,10 @@ static void decide_apb(const struct chg_iqc_model *m, const chg_iqc_apb_t *apb, 
         fx->error = 1;
         return;
     }
-    if (!apb->write)
+    if (!apb->write) {
+        fx->target.kind = REG_NONE;  /* a read changes nothing */
         return;
+    }
     if (!fx->target.writable || (apb->strb & 0xFu) != 0xFu) {
         fx->error = 1;
         return;
