@@ -536,8 +536,11 @@ module chg_iqc_seq_tb #(
       end else if (exp_outcome[OUT_WRITE]) begin
         m_shadow = exp_values;
       end
-      if (exp_outcome[OUT_SWAP])
+      // the block's results take effect at this edge, shadow bank included
+      if (exp_outcome[OUT_SWAP]) begin
         m_pending = 1'b1;
+        written   = 1'b1;
+      end
       engine_now = engine_next;
       seq_active = 1'b0;
     end
