@@ -516,3 +516,208 @@ and low where only the text or a branch that never acts is wrong.
      - low
      - Text corrected.
      - None (text).
+
+2. I/Q corrector
+================
+
+The plan of the I/Q corrector was reviewed by reading only the requirements
+and the plan, working cases with analytic pseudo-spectra, simulations of
+2^20 samples and a scan of the update's Jacobian (Q1 to Q7). The
+specification written from the revised plan added rules of its own (the swap
+hold-off, the enabled rule, restarts, the improper test on mean-removed
+figures, the step rule of magnitude mode, the guard bounds), and it was read
+by a reviewer who had not written it, working cycle-by-cycle sequences and
+numeric checks (V1 to V9). The designers and verifiers of the units reported
+further faults while they built and checked them (V10 to V14). Every finding,
+its fix and the test or run that covers it are listed below, with the
+severity scale of section 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 26 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - Q1
+     - The image filter is not causal: a skew of 0.01 samples gives image
+       taps of +0.005 and -0.005 either side of the present sample, whose
+       odd part leaves the output exactly proper on a spectrum symmetric
+       about DC. On noise over -0.4 to 0.4 the blind fixed point leaves the
+       image at -46.7 dB against -57.6 dB for the least-squares optimum.
+     - high
+     - The 60 dB target applies to inputs not symmetric about DC. On
+       symmetric noise the block must reach the blind fixed point within
+       1.5 dB, and leakage pulls toward the last-good bank so that a
+       correction learned on asymmetric traffic survives symmetric traffic
+       (design specification, sections 1 and 6.6).
+     - ``make iqc-gate`` and ``make iqc-targets`` on one-sided, asymmetric
+       and symmetric noise and on tones; ``sym_switch`` on every build (a
+       correction learned on one-sided noise kept on symmetric noise in
+       tracking).
+   * - Q2
+     - On symmetric noise a one-shot estimate from 2^20 samples leaves about
+       -51.5 dB, so 60 dB and 1 dB of steady state in 2^20 samples cannot
+       both hold there.
+     - high
+     - Targets restated as in Q1, and the predicted floor of the tracking
+       gear is given beside the measured one.
+     - ``make iqc-gate`` (predicted and measured floor on symmetric noise).
+   * - Q3
+     - An offset subtracted in the history mixes banks after a swap that
+       changes d, and widens every multiplier.
+     - high
+     - The history holds raw samples, and each bank carries e = d + conj(d)
+       times the sum of its taps, formed with the bank and subtracted at the
+       sum where the taps are read (section 3.1).
+     - ``fg_bank`` (a commit that changes the offsets, every output checked
+       against the model and against the testbench's own filter of section
+       3.1), ``idle_swap``; the proof of one bank per sample follows with the
+       corrector's proofs.
+   * - Q4
+     - An improper test on raw c(0) freezes a weak signal with large
+       offsets for good (ratio 0.33 against 1/4 at -36 dBFS with 1%
+       offsets), and on mean-removed figures a DC tone passes.
+     - high
+     - The test runs on mean-removed c(0) and P, a block frozen only as
+       improper or for low power still moves the offsets, and a DC tone is
+       an offset (section 6.3).
+     - ``weak_offsets``, ``dc_tone``, ``improper_real``, ``improper_half``
+       on every build. ``weak_offsets`` fails on s8w10t4c16 and s1w8t2c12
+       and is listed in the known failures (section 9 of the design
+       specification).
+   * - Q5
+     - The single-tone loop gain was misstated: it is TAPS at DC and half
+       the rate and complex elsewhere.
+     - low
+     - Text corrected, and the magnitude-mode shift uses a bound of the
+       eigenvalue's magnitude (section 6.5).
+     - ``chg_iqc_seq_tb`` (errors, shifts and increments bit for bit on
+       every build), ``conv_tone``.
+   * - Q6
+     - Two tones of unequal power at 0.03 and -0.035 give an eigenvalue
+       with a negative real part (growth 0.28% per block at a power ratio
+       of 20).
+     - medium
+     - Plain update with a leak shift of 8, no gradient fallback.
+     - ``two_tones`` on every build. It fails on s2w14t12c20, where the
+       tracking metric stays above the tracking bad bound and the guard
+       reverts, and is listed in the known failures. See also V4.
+   * - Q7
+     - Revert not armed: from reset the metric is near 0.06, so a bad bound
+       set for 60 dB would revert every few blocks in acquisition.
+     - medium
+     - The guard arms only after a good block since the last reset, revert
+       or commit (section 6.4).
+     - ``reset_conv`` and ``conv_noise`` (convergence from reset with the
+       default guard settings and no revert), ``revert``.
+   * - V1
+     - A restart lets a block start while the previous block's sequence
+       still runs. That block is enabled, loses the previous block's revert
+       by rewriting the shadow bank, and a second restart can let a swap
+       land in the middle of a sequence.
+     - high
+     - A block that starts with a swap waiting or a sequence running is not
+       enabled, and one pending swap is decided once (sections 4 and 7.3).
+     - ``restart``, ``restart_results``, ``random`` (restarts at random
+       points against the model) on every build.
+   * - V2
+     - The improper test runs on the output, so a bank that has run away
+       (a tap near 0.09) freezes its own taps for good, and on broadband
+       input the guard never sees it as bad.
+     - high
+     - A block frozen only as improper is judged by the guard, so a run-away
+       bank is reverted once the guard is armed. The reviewer's proposal, an
+       improper test on the input estimate c(0) - 2 sum w[m] r(m), was not
+       built: it needs T complex products of taps and correlations per block.
+     - ``chg_iqc_seq_tb`` (improper-only blocks that revert), ``revert``.
+   * - V3
+     - The metric reads up to twice the ratio, so the first tracking bounds
+       (0.125 good, 0.5 bad) never reverted a lost correction on one-sided
+       noise (0.16 to 0.37 uncorrected) and took a -35 dB bank as good.
+     - medium
+     - Tracking bounds 0.0625 and 0.125, below the uncorrected metric and
+       above the estimate's floor at n = 16 (section 8). The comparison by
+       a multiply against P, which removes the factor of two, was not built.
+     - ``revert``, ``reset_conv``, ``conv_noise``; ``make iqc-gate``.
+   * - V4
+     - Leakage toward a last-good bank that every good block refreshes has
+       no restoring force, so the two-tone mode of Q6 grows by 0.01% to
+       0.11% per block while blocks read good.
+     - medium
+     - None. The plan's leakage toward the last-good bank is kept because it
+       keeps a learned correction on symmetric traffic (Q1). The growth is
+       stated in the design specification (section 9).
+     - ``two_tones`` (bounded image over its run).
+   * - V5
+     - Clamps take force at the commit while the active bank changes at the
+       next block start, so the active bank can lie outside the clamps in
+       force for up to a block.
+     - medium
+     - The specification states the exception: from a commit to its swap the
+       active bank lies within the clamps in force before the commit
+       (section 7.1).
+     - ``clamp``; the bank's clamp assertion outside that interval.
+   * - V6
+     - The re-initialization of q was not stated for a revert in
+       acquisition, for a mode change, or as to which mode's Q_INIT applies.
+     - low
+     - q is set at every gear change and every revert, from the mode of the
+       block that makes the change; a mode change alone keeps q
+       (section 6.4).
+     - ``chg_iqc_seq_tb``, the model's self-test.
+   * - V7
+     - The white-noise loop gain of section 6.5 was wrong for the taps
+       other than w[0].
+     - low
+     - Text corrected.
+     - None (text).
+   * - V8
+     - The table of requests that meet left out a shadow write in the first
+       cycle of a block, and a restart in the deciding cycle could decide one
+       swap twice.
+     - low
+     - Both outcomes stated (interface, section 4.3; design, section 4).
+     - ``random``, ``restart``.
+   * - V9
+     - The register map placed ECONST at 0x980 with no constant for it.
+     - low
+     - Constant added to the register package and the register header.
+     - ``regmap``.
+   * - V10
+     - The multiple-step-size rule raised q on a run of one sign in both
+       modes, which in magnitude mode made the step smaller during
+       acquisition.
+     - high
+     - In magnitude mode the rule runs on the shift (section 6.6).
+     - ``chg_iqc_seq_tb``, ``conv_noise``, ``reset_conv``.
+   * - V11
+     - A commit while a staged minimum lies above its maximum had no
+       defined outcome.
+     - medium
+     - The commit ends with an error and has no effect (interface, section
+       4.2).
+     - ``clamp`` (a commit over inverted staged clamps ends with an error
+       and leaves no swap pending).
+   * - V12
+     - Ownership read the ended block's enable only from the snapshot, 12
+       cycles after the sequence began.
+     - medium
+     - The ended block's enable is held from the cycle after its window
+       ends.
+     - ``random``, ``fg_bank``.
+   * - V13
+     - ACQ_UPDATES of zero, and L(0) for an all-zero window, had no value.
+     - low
+     - Both stated (sections 6.4 and 6).
+     - ``chg_iqc_seq_tb``.
+   * - V14
+     - The edge of the sequence's shadow writes was not fixed, so a block
+       start at E + 100 after a restart could swap in the updated bank or
+       leave it pending.
+     - medium
+     - The block's results take effect at the edge that ends E + 99, which
+       holds off a swap decided in E + 100 (section 8).
+     - ``restart_results`` on every build.

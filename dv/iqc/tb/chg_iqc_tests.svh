@@ -796,6 +796,7 @@
     int            beyond;
     bit            stop;
     longint        outside;
+    bit     [31:0] status;
 
     if (!$value$plusargs("blocks=%d", blocks)) blocks = 10;
     watchdog_limit = 2_000 * blocks * (1 << conv_block_log2()) / 256 + 40_000;
@@ -811,6 +812,13 @@
     wide_low[1]        = field_min();
     wide_high[0]       = field_max();
     wide_high[1]       = field_max();
+
+    // a commit over a staged minimum above its maximum is refused
+    write_clamps(high, low);
+    expect_write(ADDR_CTRL, CTRL_COMMIT | CTRL_MAGNITUDE, 1'b1, 4'hf, "(commit over inverted clamps)");
+    read_status(status);
+    require(!status[STATUS_SWAP_PENDING], "a refused commit left a swap pending");
+
     write_clamps(low, high);
     shadow    = random_bank(C - 2, C - 3);
     committed = bank_saturate(shadow, low, high);
