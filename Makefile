@@ -19,7 +19,16 @@ JOBS         ?= 4
 BUILDS       := default b2w8c14 b4w14c20 b16w14c20 b16w8c14 b2w14c20
 cfg_of        = CFG_$(if $(filter default,$(1)),DEFAULT,$(shell echo $(1) | tr a-z A-Z))
 
+# I/Q corrector
+IQC_RTL_LIST  := rtl/chg_iqc.f
+IQC_TB_LIST   := dv/iqc/tb/chg_iqc_tb.f
+IQC_MODEL_SRC := dv/iqc/model/chg_iqc_model.c
+IQC_TOP       := chg_iqc
+IQC_BUILDS    := default s1w16t4c20 s2w14t12c20 s8w10t4c16 s1w8t2c12
+IQC_KNOWN     := dv/tests/iqc_known_failures.list
+
 .PHONY: all ci lint test elab synth pnr formal coverage gate targets misadjust mutants clean model-test unit-test top-test long-test verilator-test
+.PHONY: iqc-lint iqc-test iqc-elab iqc-synth iqc-gate iqc-targets iqc-mutants iqc-model-test iqc-unit-test iqc-top-test
 
 all: lint test elab
 
@@ -32,29 +41,44 @@ ci: lint test elab coverage formal mutants
 VERILATOR_LINT := verilator --lint-only -Wall -Irtl rtl/lint/waivers.vlt
 SLANG_LINT     := slang --quiet --error-limit=50
 
-lint: $(addprefix lint-,$(BUILDS))
+lint: $(addprefix lint-,$(BUILDS)) iqc-lint
 
 lint-%:
 	@echo "lint $*"
 	$(VERILATOR_LINT) -f $(RTL_LIST) +define+CHG_BUILD=$(call cfg_of,$*) --top-module $(TOP)
 	$(SLANG_LINT) -f $(RTL_LIST) -DCHG_BUILD=$(call cfg_of,$*) --top $(TOP)
 
+iqc-lint: $(addprefix lint-iqc-,$(IQC_BUILDS))
+
+lint-iqc-%:
+	@echo "lint I/Q corrector $*"
+	$(VERILATOR_LINT) -f $(IQC_RTL_LIST) +define+CHG_BUILD=$(call cfg_of,$*) --top-module $(IQC_TOP)
+	$(SLANG_LINT) -f $(IQC_RTL_LIST) -DCHG_BUILD=$(call cfg_of,$*) --top $(IQC_TOP)
+
 # ----------------------------------------------------------------------------
 # Elaboration check
 # ----------------------------------------------------------------------------
 
-elab: $(addprefix elab-,$(BUILDS))
+elab: $(addprefix elab-,$(BUILDS)) iqc-elab
 
 elab-%:
 	@echo "elab $*"
 	$(call elab_run,$(RTL_LIST),$(TOP),$(call elab_define,CHG_BUILD=$(call cfg_of,$*)))
 
+iqc-elab: $(addprefix elab-iqc-,$(IQC_BUILDS))
+
+elab-iqc-%:
+	@echo "elab I/Q corrector $*"
+	$(call elab_run,$(IQC_RTL_LIST),$(IQC_TOP),$(call elab_define,CHG_BUILD=$(call cfg_of,$*)))
+
 # ----------------------------------------------------------------------------
 # Tests
 # ----------------------------------------------------------------------------
 
-test: model-test unit-test top-test verilator-test
+test: model-test unit-test top-test verilator-test iqc-model-test iqc-unit-test iqc-top-test
 	@python3 scripts/summarize_tests.py $(BUILD_DIR)/test
+
+iqc-test: iqc-model-test iqc-unit-test iqc-top-test
 
 model-test:
 	@mkdir -p $(BUILD_DIR)/model
@@ -69,6 +93,22 @@ unit-test:
 top-test:
 	@python3 scripts/run_tests.py --list dv/tests/cases/regress.list --out $(BUILD_DIR)/test --jobs $(JOBS) \
 	  --command '$(call sim_run,$(TB_LIST),$(MODEL_SRC),tb,{seed},$(call sim_define,CHG_BUILD={cfg}) $(call sim_random,{seed}) +test={test} +seed_name={seed_name} {plusargs})'
+
+iqc-model-test:
+	@mkdir -p $(BUILD_DIR)/iqc_model
+	gcc -std=c99 -O2 -Wall -Wextra -Werror -Iinclude -Idv/iqc/model \
+	  -o $(BUILD_DIR)/iqc_model/test_model dv/iqc/model/test_model.c $(IQC_MODEL_SRC) -lm
+	$(BUILD_DIR)/iqc_model/test_model
+
+iqc-unit-test:
+	@python3 scripts/run_tests.py --list dv/tests/cases/iqc_unit.list --out $(BUILD_DIR)/test --jobs $(JOBS) \
+	  --known $(IQC_KNOWN) \
+	  --command '$(call sim_run,{filelist},$(IQC_MODEL_SRC),{top},{seed},$(call sim_define,CHG_BUILD={cfg}) +seed_name={seed_name} {plusargs})'
+
+iqc-top-test:
+	@python3 scripts/run_tests.py --list dv/tests/cases/iqc_regress.list --out $(BUILD_DIR)/test --jobs $(JOBS) \
+	  --known $(IQC_KNOWN) \
+	  --command '$(call sim_run,$(IQC_TB_LIST),$(IQC_MODEL_SRC),chg_iqc_tb,{seed},$(call sim_define,CHG_BUILD={cfg}) $(call sim_random_of,{seed},$(IQC_TOP)) +test={test} +seed_name={seed_name} {plusargs})'
 
 # long runs, outside continuous integration
 long-test:
@@ -93,6 +133,16 @@ synth:
 	@rm -rf $(SYNTH_DIR) && mkdir -p $(SYNTH_DIR)
 	$(call synth_run,$(RTL_LIST),$(TOP),syn/chg_tiadc.sdc,$(SYNTH_DIR),CHG_BUILD=$(call cfg_of,$(BUILD)))
 	@python3 scripts/synth_summary.py $(SYNTH_DIR)
+
+# I/Q corrector, one build per call, e.g. make iqc-synth IQC_BUILD=s2w14t12c20
+IQC_BUILD    ?= default
+IQC_SYNTH_DIR = $(BUILD_DIR)/iqc_synth/$(IQC_BUILD)
+
+iqc-synth:
+	$(if $(filter $(IQC_BUILD),$(IQC_BUILDS)),,$(error IQC_BUILD must be one of: $(IQC_BUILDS)))
+	@rm -rf $(IQC_SYNTH_DIR) && mkdir -p $(IQC_SYNTH_DIR)
+	$(call synth_run,$(IQC_RTL_LIST),$(IQC_TOP),syn/chg_iqc.sdc,$(IQC_SYNTH_DIR),CHG_BUILD=$(call cfg_of,$(IQC_BUILD)))
+	@python3 scripts/synth_summary.py $(IQC_SYNTH_DIR)
 
 # ----------------------------------------------------------------------------
 # Layout of the default build, equivalence and gate-level test (outside ci)
@@ -160,6 +210,19 @@ misadjust: $(PYLIB)/.installed
 	@mkdir -p $(BUILD_DIR)/misadjust
 	$(PYTHON_ENV) python3 dv/convmodel/misadjust.py --build-dir $(BUILD_DIR)/misadjust
 
+# I/Q corrector: the C model in closed loop on the front-end model, and the
+# same cases on the RTL
+iqc-gate: $(PYLIB)/.installed
+	@mkdir -p $(BUILD_DIR)/iqc_gate
+	$(PYTHON_ENV) python3 dv/iqc/frontend/gate.py --build-dir $(BUILD_DIR)/iqc_gate \
+	  --json $(BUILD_DIR)/iqc_gate/results.json $(IQC_GATE_OPTIONS)
+
+iqc-targets: $(PYLIB)/.installed
+	@mkdir -p $(BUILD_DIR)/iqc_targets
+	$(PYTHON_ENV) python3 dv/iqc/frontend/rtl_targets.py --build-dir $(BUILD_DIR)/iqc_targets --jobs 4 \
+	  --json $(BUILD_DIR)/iqc_targets/results.json \
+	  --sim-command '$(call sim_run,$(IQC_TB_LIST),$(IQC_MODEL_SRC),chg_iqc_tb,{seed},$(call sim_define,CHG_BUILD={cfg}) +test=measure +seed_name={seed_name} +stim_file={stim_file} +out_file={out_file} +regs_file={regs_file})'
+
 # ----------------------------------------------------------------------------
 # Formal proofs
 # ----------------------------------------------------------------------------
@@ -197,9 +260,15 @@ coverage: verilator-test
 # Mutants
 # ----------------------------------------------------------------------------
 
-mutants:
+mutants: iqc-mutants
 	@python3 scripts/mutants.py run --table dv/mutants/table.csv --out $(BUILD_DIR)/mutants --jobs $(JOBS) \
 	  --command '$(call sim_run,{filelist},$(MODEL_SRC),{top},{seed},$(call sim_define,CHG_BUILD={cfg}) +test={test} +seed_name={seed_name} {plusargs})'
+
+iqc-mutants:
+	@python3 scripts/mutants.py run --table dv/mutants/iqc_table.csv --out $(BUILD_DIR)/iqc_mutants --jobs $(JOBS) \
+	  --filelist $(IQC_TB_LIST) --lists dv/tests/cases/iqc_regress.list,dv/tests/cases/iqc_unit.list \
+	  --rtl-list $(IQC_RTL_LIST) --rtl-top $(IQC_TOP) \
+	  --command '$(call sim_run,{filelist},$(IQC_MODEL_SRC),{top},{seed},$(call sim_define,CHG_BUILD={cfg}) +test={test} +seed_name={seed_name} {plusargs})'
 
 clean:
 	rm -rf $(BUILD_DIR)
