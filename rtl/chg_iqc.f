@@ -11,6 +11,7 @@ rtl/chg_iqc_input.sv
 rtl/chg_iqc_correct.sv
 rtl/chg_iqc_bank.sv
 rtl/chg_iqc_stats.sv
+rtl/chg_iqc_error_lags.sv
 rtl/chg_iqc_error.sv
 rtl/chg_iqc_guard.sv
 rtl/chg_iqc_adapt.sv

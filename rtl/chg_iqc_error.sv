@@ -70,8 +70,25 @@ module chg_iqc_error #(
   // signed L(P) - M against LOW_POWER
   localparam int LP_W = 9;
 
+  // split sums: low halves of LOW_W bits, BASE_LOW_W for the mean products
+  localparam int LOW_W = CORR_W / 2;
+  localparam int PAIR_HIGH_W = PAIR_W - LOW_W;
+  localparam int ACC_HIGH_W = ACC_W - LOW_W;
+  localparam int BASE_LOW_W = BASE_W / 2;
+  localparam int BASE_HIGH_W = BASE_W - BASE_LOW_W;
+  localparam int SQUARE_HIGH_W = PRODUCT_W - BASE_LOW_W;
+
+  // multiplier parts: operand a times the low and the high half of b
+  localparam int MU_LOW_W = MU_W / 2;
+  localparam int PART_LOW_W = MU_W + MU_LOW_W + 1;
+  localparam int PART_HIGH_W = PRODUCT_W - MU_LOW_W;
+
+  // two-step shifts: low bits of each amount taken in the second step
+  localparam int EXCESS_FINE_W = 2;
+  localparam int IMPROPER_FINE_W = 2;
+  localparam int METRIC_FINE_W = 3;
+
   typedef logic signed [MEAN_W-1:0] mean_value_t;
-  typedef logic signed [LAG_W-1:0] lag_value_t;
   typedef logic signed [LAG_W:0] lag_sum_t;
   typedef logic signed [CORR_W-1:0] corr_t;
   typedef logic [CORR_W-1:0] size_t;
@@ -84,8 +101,28 @@ module chg_iqc_error #(
   typedef logic signed [ERR_W-1:0] err_value_t;
   typedef logic signed [STEP_SHIFT_W-1:0] shift_t;
 
-  function automatic size_t magnitude(corr_t value);
-    return value[CORR_W-1] ? size_t'(-value) : size_t'(value);
+  typedef logic [LOW_W-1:0] low_t;
+  typedef logic [PAIR_HIGH_W-1:0] pair_high_t;
+  typedef logic [ACC_HIGH_W-1:0] acc_high_t;
+  typedef logic [BASE_LOW_W-1:0] base_low_t;
+  typedef logic signed [BASE_HIGH_W-1:0] base_high_t;
+  typedef logic signed [SQUARE_HIGH_W-1:0] square_high_t;
+  typedef logic signed [PART_LOW_W-1:0] part_low_t;
+  typedef logic signed [PART_HIGH_W-1:0] part_high_t;
+
+  // low half and the carry, or borrow, out of it
+  typedef struct packed {
+    logic carry;
+    low_t value;
+  } low_sum_t;
+
+  typedef struct packed {
+    logic      carry;
+    base_low_t value;
+  } base_low_sum_t;
+
+  function automatic low_sum_t low_add(low_t left, low_t right);
+    return {1'b0, left} + {1'b0, right};
   endfunction
 
   // ==========================================================================
@@ -97,19 +134,22 @@ module chg_iqc_error #(
   localparam int MEAN_STEP = 1;
   localparam int OFFSET_STEP = MEAN_STEP + 1;
   localparam int OPERAND_STEP = MEAN_STEP + 1;
-  localparam int SQUARE_STEP = OPERAND_STEP + 2;
-  localparam int BASE_STEP = OPERAND_STEP + 4;
-  localparam int SCALE_STEP = BASE_STEP + 1;
+  localparam int SQUARE_STEP = OPERAND_STEP + 3;
+  localparam int BASE_STEP = OPERAND_STEP + 5;
+  localparam int SCALE_STEP = BASE_STEP + 2;
+  localparam int CONST_STEP = SCALE_STEP + 1;
 
-  // lag pipeline: select, sums, corr, size, pair
+  // stages of the lag pipeline
   localparam int STAGE_SUMS = 2;
-  localparam int STAGE_CORR = 3;
-  localparam int STAGE_PAIR = 5;
-  localparam int STAGES = STAGE_PAIR;
+  localparam int STAGE_CORR = 4;
+  localparam int STAGE_PAIR_LOW = 5;
+  localparam int STAGE_PAIR_HIGH = 6;
+  localparam int STAGES = STAGE_PAIR_HIGH;
 
-  // the constants meet lag 0 as it leaves the sums stage
-  localparam int PASS1_STEP = SCALE_STEP + 1 - STAGE_SUMS;
+  // the constants meet lag 0 as its low sums leave their stage
+  localparam int PASS1_STEP = CONST_STEP + 1 - STAGE_SUMS;
   localparam int ACC_STEP = PASS1_STEP + TAPS + STAGES;
+  localparam int PART_STEP = ACC_STEP - 1;
   localparam int SHIFT_STEP = ACC_STEP + 1;
   localparam int FIGURE_STEP = ACC_STEP + 2;
   localparam int FIGURES_STEP = FIGURE_STEP + 1;
@@ -134,6 +174,10 @@ module chg_iqc_error #(
 
   if (PASS2_STEP < PASS1_STEP + TAPS || OFFSET_STEP >= LOAD_STEP) begin : g_pass_check
     $error("chg_iqc_error: pass 2 overlaps pass 1");
+  end
+
+  if (PART_STEP <= PASS1_STEP + STAGE_CORR) begin : g_part_check
+    $error("chg_iqc_error: improper bound taken before P");
   end
 
   if (longint'(TAPS) * (64'sd1 <<< CORR_W) > (64'sd1 <<< ACC_W) - 1) begin : g_width_check
@@ -223,10 +267,17 @@ module chg_iqc_error #(
   off_x_t     off_x_i;
   off_x_t     off_x_q;
   off_x_t     off_mask;
+  off_x_t     off_error_i;
+  off_x_t     off_error_q;
 
   assign off_x_i  = off_x_t'(snap.sum_i) <<< OFF_PRE;
   assign off_x_q  = off_x_t'(snap.sum_q) <<< OFF_PRE;
   assign off_mask = ~('1 << (OFF_BASE + int'(n_excess_q)));
+
+  // The rounding is added at the width of the shifted sum, where it cannot
+  // overflow, and only then widened to the error field.
+  assign off_error_i = off_floor_i_q + off_x_t'(off_round_i_q);
+  assign off_error_q = off_floor_q_q + off_x_t'(off_round_q_q);
 
   // tz as the floor plus one where a negative value had bits below the cut
   always_ff @(posedge clk) begin
@@ -239,8 +290,8 @@ module chg_iqc_error #(
       off_round_q_q <= off_x_q[OFF_X_W-1] && |(off_x_q & off_mask);
     end
     if (step == step_t'(OFFSET_STEP)) begin
-      e_d_i_q <= err_value_t'(off_floor_i_q) + err_value_t'(off_round_i_q);
-      e_d_q_q <= err_value_t'(off_floor_q_q) + err_value_t'(off_round_q_q);
+      e_d_i_q <= err_value_t'(off_error_i);
+      e_d_q_q <= err_value_t'(off_error_q);
     end
   end
 
@@ -248,18 +299,26 @@ module chg_iqc_error #(
   // Mean products
   // ==========================================================================
 
-  // One multiplier takes muI muI, muQ muQ and muI muQ in turn.
-  mu_t      operand_a_q;
-  mu_t      operand_b_q;
-  product_t product_q;
-  product_t square_i_q;
-  product_t square_q_q;
-  base_t    base_cr_q;
-  base_t    base_rr_q;
-  base_t    base_ci_q;
-  corr_t    const_cr_q;
-  corr_t    const_rr_q;
-  corr_t    const_ci_q;
+  // One multiplier takes muI muI, muQ muQ and muI muQ in turn. It forms a
+  // times each half of b in one stage and adds the two in the next, which
+  // keeps the carry chains of the widest build near 32 bits.
+  mu_t           operand_a_q;
+  mu_t           operand_b_q;
+  part_low_t     part_low_q;
+  part_high_t    part_high_q;
+  product_t      product_q;
+  product_t      square_i_q;
+  product_t      square_q_q;
+  square_high_t  square_i_high;
+  square_high_t  square_q_high;
+  base_low_sum_t base_cr_low_q;
+  base_low_sum_t base_rr_low_q;
+  base_t         base_cr_q;
+  base_t         base_rr_q;
+  base_t         base_ci_q;
+
+  assign square_i_high = square_i_q[PRODUCT_W-1:BASE_LOW_W];
+  assign square_q_high = square_q_q[PRODUCT_W-1:BASE_LOW_W];
 
   always_ff @(posedge clk) begin
     if (step == step_t'(OPERAND_STEP)) begin
@@ -272,26 +331,55 @@ module chg_iqc_error #(
       operand_a_q <= mu_i_q;
       operand_b_q <= mu_q_q;
     end
-    product_q <= operand_a_q * operand_b_q;
+    part_low_q  <= operand_a_q * $signed({1'b0, operand_b_q[MU_LOW_W-1:0]});
+    part_high_q <= operand_a_q * $signed(operand_b_q[MU_W-1:MU_LOW_W]);
+    product_q   <= {part_high_q + part_high_t'(part_low_q >>> MU_LOW_W),
+                    part_low_q[MU_LOW_W-1:0]};
     if (step == step_t'(SQUARE_STEP)) begin
       square_i_q <= product_q;
     end
     if (step == step_t'(SQUARE_STEP + 1)) begin
       square_q_q <= product_q;
     end
+  end
+
+  // low halves of the squares' sums, then the high halves with their carries
+  always_ff @(posedge clk) begin
     if (step == step_t'(BASE_STEP)) begin
-      base_cr_q <= base_t'(square_i_q) - base_t'(square_q_q);
-      base_rr_q <= base_t'(square_i_q) + base_t'(square_q_q);
-      base_ci_q <= base_t'(product_q);
+      base_cr_low_q <= {1'b0, square_i_q[BASE_LOW_W-1:0]} - {1'b0, square_q_q[BASE_LOW_W-1:0]};
+      base_rr_low_q <= {1'b0, square_i_q[BASE_LOW_W-1:0]} + {1'b0, square_q_q[BASE_LOW_W-1:0]};
+      base_ci_q     <= base_t'(product_q);
+    end
+    if (step == step_t'(BASE_STEP + 1)) begin
+      base_cr_q <= {base_high_t'(square_i_high) - base_high_t'(square_q_high)
+                    - base_high_t'(base_cr_low_q.carry), base_cr_low_q.value};
+      base_rr_q <= {base_high_t'(square_i_high) + base_high_t'(square_q_high)
+                    + base_high_t'(base_rr_low_q.carry), base_rr_low_q.value};
     end
   end
 
-  // scaled by 2^(M-8), and the cross term twice
+  // scaled by 2^(M-8), and the cross term twice, by the upper bits of the
+  // excess of n first
+  corr_t                scaled_cr_q;
+  corr_t                scaled_rr_q;
+  corr_t                scaled_ci_q;
+  corr_t                const_cr_q;
+  corr_t                const_rr_q;
+  corr_t                const_ci_q;
+  logic  [EXCESS_W-1:0] excess_coarse;
+
+  assign excess_coarse = {n_excess_q[EXCESS_W-1:EXCESS_FINE_W], EXCESS_FINE_W'(0)};
+
   always_ff @(posedge clk) begin
     if (step == step_t'(SCALE_STEP)) begin
-      const_cr_q <= corr_t'(base_cr_q) <<< (LB + int'(n_excess_q));
-      const_rr_q <= corr_t'(base_rr_q) <<< (LB + int'(n_excess_q));
-      const_ci_q <= corr_t'(base_ci_q) <<< (LB + 1 + int'(n_excess_q));
+      scaled_cr_q <= corr_t'(base_cr_q) <<< (LB + int'(excess_coarse));
+      scaled_rr_q <= corr_t'(base_rr_q) <<< (LB + int'(excess_coarse));
+      scaled_ci_q <= corr_t'(base_ci_q) <<< (LB + 1 + int'(excess_coarse));
+    end
+    if (step == step_t'(CONST_STEP)) begin
+      const_cr_q <= scaled_cr_q <<< n_excess_q[EXCESS_FINE_W-1:0];
+      const_rr_q <= scaled_rr_q <<< n_excess_q[EXCESS_FINE_W-1:0];
+      const_ci_q <= scaled_ci_q <<< n_excess_q[EXCESS_FINE_W-1:0];
     end
   end
 
@@ -325,134 +413,115 @@ module chg_iqc_error #(
     issue.lag   = issue_pass2 ? pass2_offset[TB:1] : pass1_lag;
   end
 
-  tag_t stage_tag[1:STAGES];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int stage = 1; stage <= STAGES; stage++) begin
-        stage_tag[stage] <= '0;
-      end
-    end else begin
-      stage_tag[1] <= issue;
-      for (int stage = 2; stage <= STAGES; stage++) begin
-        stage_tag[stage] <= stage_tag[stage-1];
-      end
-    end
-  end
-
-  logic pass1_corr;
-  logic pass1_pair;
-  logic lag0_corr;
-  logic lag0_pair;
-
-  assign pass1_corr = stage_tag[STAGE_CORR].valid && !stage_tag[STAGE_CORR].pass2;
-  assign pass1_pair = stage_tag[STAGE_PAIR].valid && !stage_tag[STAGE_PAIR].pass2;
-  assign lag0_corr  = pass1_corr && stage_tag[STAGE_CORR].lag == '0;
-  assign lag0_pair  = pass1_pair && stage_tag[STAGE_PAIR].lag == '0;
-
   // ==========================================================================
   // Lag pipeline
   // ==========================================================================
 
-  lag_value_t sel_ii_q;
-  lag_value_t sel_qq_q;
-  lag_value_t sel_iq_q;
-  lag_value_t sel_qi_q;
+  // -cr(k), -ci(k), rr(k) and ri(k) in stage 4, the low halves of the pair
+  // sums in stage 5 and their high halves in stage 6
+  tag_t       corr_tag;
+  tag_t       pair_low_tag;
+  tag_t       pair_high_tag;
+  corr_t      neg_cr;
+  corr_t      neg_ci;
+  corr_t      rr;
+  corr_t      ri;
+  low_t       pair_c_low;
+  low_t       pair_r_low;
+  pair_high_t pair_c_high;
+  pair_high_t pair_r_high;
 
-  // lag select as a loop, so no index can pass the array on builds whose
-  // T is not a power of two
-  lag_value_t issue_ii;
-  lag_value_t issue_qq;
-  lag_value_t issue_iq;
-  lag_value_t issue_qi;
+  chg_iqc_error_lags #(
+      .CFG   (CFG),
+      .snap_t(snap_t),
+      .tag_t (tag_t),
+      .LOW_W (LOW_W)
+  ) u_lags (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .snap         (snap),
+      .const_cr     (const_cr_q),
+      .const_ci     (const_ci_q),
+      .const_rr     (const_rr_q),
+      .issue        (issue),
+      .corr_tag     (corr_tag),
+      .neg_cr       (neg_cr),
+      .neg_ci       (neg_ci),
+      .rr           (rr),
+      .ri           (ri),
+      .pair_low_tag (pair_low_tag),
+      .pair_c_low   (pair_c_low),
+      .pair_r_low   (pair_r_low),
+      .pair_high_tag(pair_high_tag),
+      .pair_c_high  (pair_c_high),
+      .pair_r_high  (pair_r_high)
+  );
 
-  always_comb begin
-    issue_ii = snap.lag[0].ii;
-    issue_qq = snap.lag[0].qq;
-    issue_iq = snap.lag[0].iq;
-    issue_qi = snap.lag[0].qi;
-    for (int lag = 1; lag < CFG.taps; lag++) begin
-      if (issue.lag == $bits(issue.lag)'(lag)) begin
-        issue_ii = snap.lag[lag].ii;
-        issue_qq = snap.lag[lag].qq;
-        issue_iq = snap.lag[lag].iq;
-        issue_qi = snap.lag[lag].qi;
-      end
-    end
-  end
+  logic pass1_corr;
+  logic pass1_pair_low;
+  logic pass1_pair_high;
+  logic lag0_corr;
+  logic lag0_pair_low;
+  logic lag0_pair_high;
 
-  always_ff @(posedge clk) begin
-    if (issue.valid) begin
-      sel_ii_q <= issue_ii;
-      sel_qq_q <= issue_qq;
-      sel_iq_q <= issue_iq;
-      sel_qi_q <= issue_qi;
-    end
-  end
-
-  // sums of the lag's four products; the mean terms of ri cancel
-  lag_sum_t diff_cr_q;
-  lag_sum_t sum_ci_q;
-  lag_sum_t sum_rr_q;
-  lag_sum_t diff_ri_q;
-
-  always_ff @(posedge clk) begin
-    diff_cr_q <= lag_sum_t'(sel_ii_q) - lag_sum_t'(sel_qq_q);
-    sum_ci_q  <= lag_sum_t'(sel_iq_q) + lag_sum_t'(sel_qi_q);
-    sum_rr_q  <= lag_sum_t'(sel_ii_q) + lag_sum_t'(sel_qq_q);
-    diff_ri_q <= lag_sum_t'(sel_qi_q) - lag_sum_t'(sel_iq_q);
-  end
-
-  // -cr(k), -ci(k), rr(k), ri(k)
-  corr_t neg_cr_q;
-  corr_t neg_ci_q;
-  corr_t rr_q;
-  corr_t ri_q;
-
-  always_ff @(posedge clk) begin
-    neg_cr_q <= const_cr_q - corr_t'(diff_cr_q);
-    neg_ci_q <= const_ci_q - corr_t'(sum_ci_q);
-    rr_q     <= corr_t'(sum_rr_q) - const_rr_q;
-    ri_q     <= corr_t'(diff_ri_q);
-  end
-
-  // magnitudes and pair sums
-  size_t size_cr_q;
-  size_t size_ci_q;
-  size_t size_rr_q;
-  size_t size_ri_q;
-  pair_t pair_c_q;
-  pair_t pair_r_q;
-
-  always_ff @(posedge clk) begin
-    size_cr_q <= magnitude(neg_cr_q);
-    size_ci_q <= magnitude(neg_ci_q);
-    size_rr_q <= magnitude(rr_q);
-    size_ri_q <= magnitude(ri_q);
-    pair_c_q  <= pair_t'(size_cr_q) + pair_t'(size_ci_q);
-    pair_r_q  <= pair_t'(size_rr_q) + pair_t'(size_ri_q);
-  end
+  assign pass1_corr      = corr_tag.valid && !corr_tag.pass2;
+  assign pass1_pair_low  = pair_low_tag.valid && !pair_low_tag.pass2;
+  assign pass1_pair_high = pair_high_tag.valid && !pair_high_tag.pass2;
+  assign lag0_corr       = pass1_corr && corr_tag.lag == '0;
+  assign lag0_pair_low   = pass1_pair_low && pair_low_tag.lag == '0;
+  assign lag0_pair_high  = pass1_pair_high && pair_high_tag.lag == '0;
 
   // ==========================================================================
   // Block sums
   // ==========================================================================
 
-  acc_t  sum_acc_q;
-  acc_t  row_acc_q;
-  pair_t coh0_q;
-  corr_t power_q;
+  // A lag's low halves are summed as it leaves stage 5 and its high halves
+  // a cycle later with the carry of the same lag, so no carry is left over
+  // after the last lag. The sums are reset because the row sum feeds a
+  // leading-one detector, which must not see one half of it undefined.
+  low_sum_t   sum_acc_low_q;
+  low_sum_t   row_acc_low_q;
+  acc_high_t  sum_acc_high_q;
+  acc_high_t  row_acc_high_q;
+  low_t       coh0_low_q;
+  pair_high_t coh0_high_q;
+  corr_t      power_q;
 
   always_ff @(posedge clk) begin
     if (lag0_corr) begin
-      power_q <= rr_q;
+      power_q <= rr;
     end
-    if (lag0_pair) begin
-      coh0_q    <= pair_c_q;
-      sum_acc_q <= acc_t'(pair_c_q);
-      row_acc_q <= acc_t'(pair_r_q);
-    end else if (pass1_pair) begin
-      sum_acc_q <= sum_acc_q + acc_t'(pair_c_q);
-      row_acc_q <= row_acc_q + acc_t'(pair_r_q);
+    if (lag0_pair_low) begin
+      coh0_low_q <= pair_c_low;
+    end
+    if (lag0_pair_high) begin
+      coh0_high_q <= pair_c_high;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sum_acc_low_q  <= '0;
+      row_acc_low_q  <= '0;
+      sum_acc_high_q <= '0;
+      row_acc_high_q <= '0;
+    end else begin
+      if (lag0_pair_low) begin
+        sum_acc_low_q <= '{carry: 1'b0, value: pair_c_low};
+        row_acc_low_q <= '{carry: 1'b0, value: pair_r_low};
+      end else if (pass1_pair_low) begin
+        sum_acc_low_q <= low_add(sum_acc_low_q.value, pair_c_low);
+        row_acc_low_q <= low_add(row_acc_low_q.value, pair_r_low);
+      end
+      if (lag0_pair_high) begin
+        sum_acc_high_q <= acc_high_t'(pair_c_high);
+        row_acc_high_q <= acc_high_t'(pair_r_high);
+      end else if (pass1_pair_high) begin
+        sum_acc_high_q <= sum_acc_high_q + acc_high_t'(pair_c_high)
+            + acc_high_t'(sum_acc_low_q.carry);
+        row_acc_high_q <= row_acc_high_q + acc_high_t'(pair_r_high)
+            + acc_high_t'(row_acc_low_q.carry);
+      end
     end
   end
 
@@ -460,13 +529,15 @@ module chg_iqc_error #(
   // Figures
   // ==========================================================================
 
+  acc_t               sum_acc;
   logic [    H_W-1:0] h_value;
   logic               p_found;
   logic               h_found;
   logic [P_POS_W-1:0] p_top;
   logic [H_POS_W-1:0] h_top;
 
-  assign h_value = {row_acc_q, 1'b0};
+  assign sum_acc = {sum_acc_high_q, sum_acc_low_q.value};
+  assign h_value = {row_acc_high_q, row_acc_low_q.value, 1'b0};
 
   chg_lead_one #(
       .WIDTH(CORR_W)
@@ -491,43 +562,65 @@ module chg_iqc_error #(
   assign unused_fields = ^{win_cfg.magnitude, win_cfg.gears, win_cfg.qual.revert_count,
                            win_cfg.qual.acq_updates, snap.sat_count, h_found};
 
-  // leading ones and the improper bound
+  // leading ones, and the improper bound shifted by the upper bits of the
+  // setting a step ahead
   logic               p_positive_q;
   logic [P_POS_W-1:0] p_top_q;
   logic [H_POS_W-1:0] h_top_q;
+  size_t              part_coarse_q;
   size_t              p_part_q;
 
   always_ff @(posedge clk) begin
+    if (step == step_t'(PART_STEP)) begin
+      part_coarse_q <= size_t'(power_q) >> {improper_shift_q[3:IMPROPER_FINE_W],
+                                            IMPROPER_FINE_W'(0)};
+    end
     if (step == step_t'(ACC_STEP)) begin
       p_positive_q <= !power_q[CORR_W-1] && p_found;
       p_top_q      <= p_top;
       h_top_q      <= h_top;
-      p_part_q     <= size_t'(power_q) >> improper_shift_q;
+      p_part_q     <= part_coarse_q >> improper_shift_q[IMPROPER_FINE_W-1:0];
     end
   end
 
-  // metric before saturation, tests and the tap shift
-  logic [METRIC_WIDE_W-1:0] metric_wide_q;
-  logic                     low_power_q;
-  logic                     improper_q;
-  shift_t                   tap_shift_q;
-  logic signed [  LP_W-1:0] power_log2;
+  // Metric before saturation, tests and the tap shift. The metric is shifted
+  // by the upper bits of L(P) here and by the lower bits as the figures are
+  // registered. The improper test compares |cr(0)| + |ci(0)| with its bound
+  // one half at a time and joins the results with the figures.
+  logic        [METRIC_WIDE_W-1:0] metric_coarse_q;
+  logic                            low_power_q;
+  logic                            coh_above_high_q;
+  logic                            coh_equal_high_q;
+  logic                            coh_above_low_q;
+  shift_t                          tap_shift_q;
+  logic signed [         LP_W-1:0] power_log2;
+  logic        [      P_POS_W-1:0] p_top_coarse;
+  pair_t                           part;
 
-  assign power_log2 = LP_W'(p_top_q) - LP_W'(m_q);
+  assign power_log2   = LP_W'(p_top_q) - LP_W'(m_q);
+  assign p_top_coarse = {p_top_q[P_POS_W-1:METRIC_FINE_W], METRIC_FINE_W'(0)};
+  assign part         = pair_t'(p_part_q);
 
   always_ff @(posedge clk) begin
     if (step == step_t'(SHIFT_STEP)) begin
-      metric_wide_q <= {sum_acc_q, METRIC_FRAC'(0)} >> p_top_q;
-      low_power_q   <= !p_positive_q || power_log2 < LP_W'(low_power_limit_q);
-      improper_q    <= p_positive_q && coh0_q > pair_t'(p_part_q);
-      tap_shift_q   <= shift_t'(h_top_q) - shift_t'(COEF_W);
+      metric_coarse_q  <= {sum_acc, METRIC_FRAC'(0)} >> p_top_coarse;
+      low_power_q      <= !p_positive_q || power_log2 < LP_W'(low_power_limit_q);
+      coh_above_high_q <= coh0_high_q > part[PAIR_W-1:LOW_W];
+      coh_equal_high_q <= coh0_high_q == part[PAIR_W-1:LOW_W];
+      coh_above_low_q  <= coh0_low_q > part[LOW_W-1:0];
+      tap_shift_q      <= shift_t'(h_top_q) - shift_t'(COEF_W);
     end
   end
 
-  figures_t figures_q;
-  logic     metric_over;
+  figures_t                 figures_q;
+  logic [METRIC_WIDE_W-1:0] metric_wide;
+  logic                     metric_over;
+  logic                     improper;
 
-  assign metric_over = |metric_wide_q[METRIC_WIDE_W-1:BOUND_W];
+  assign metric_wide = metric_coarse_q >> p_top_q[METRIC_FINE_W-1:0];
+  assign metric_over = |metric_wide[METRIC_WIDE_W-1:BOUND_W];
+  assign improper    = p_positive_q
+      && (coh_above_high_q || (coh_equal_high_q && coh_above_low_q));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -538,13 +631,13 @@ module chg_iqc_error #(
         figures_q.reasons[REASON_DISABLED]  <= !enabled_q;
         figures_q.reasons[REASON_LOW_POWER] <= low_power_q;
         figures_q.reasons[REASON_CLIPPING]  <= clipping_q;
-        figures_q.reasons[REASON_IMPROPER]  <= improper_q;
+        figures_q.reasons[REASON_IMPROPER]  <= improper;
         if (!p_positive_q) begin
           figures_q.metric <= '0;
         end else if (metric_over) begin
           figures_q.metric <= '1;
         end else begin
-          figures_q.metric <= metric_wide_q[BOUND_W-1:0];
+          figures_q.metric <= metric_wide[BOUND_W-1:0];
         end
       end
     end
@@ -559,7 +652,7 @@ module chg_iqc_error #(
   // Field f is loaded in step LOAD_STEP + f, a tap's real part as its lag
   // reaches the corr stage. The imaginary part is taken a cycle later, with
   // no hold register: pass 2 leaves a gap after each lag and the select
-  // register keeps the lag, so the corr stage computes it again.
+  // registers keep the lag, so the corr stage computes it again.
   logic          load;
   logic [FB-1:0] load_field;
   err_t          err_q;
@@ -582,10 +675,10 @@ module chg_iqc_error #(
           err_q.error <= e_d_q_q;
           err_q.shift <= '0;
         end else if (!load_field[0]) begin
-          err_q.error <= err_value_t'(neg_cr_q);
+          err_q.error <= err_value_t'(neg_cr);
           err_q.shift <= tap_shift_q;
         end else begin
-          err_q.error <= err_value_t'(neg_ci_q);
+          err_q.error <= err_value_t'(neg_ci);
           err_q.shift <= tap_shift_q;
         end
       end
@@ -637,7 +730,7 @@ module chg_iqc_error #(
     if (!rst_n) begin
       check_corr_tag_q <= '0;
     end else begin
-      check_corr_tag_q <= stage_tag[STAGE_CORR];
+      check_corr_tag_q <= corr_tag;
     end
   end
 
@@ -665,6 +758,24 @@ module chg_iqc_error #(
     end
   end
 
+  // whole-width references of the split block sums
+  function automatic size_t check_size(corr_t value);
+    return value[CORR_W-1] ? size_t'(-value) : size_t'(value);
+  endfunction
+
+  acc_t check_sum_acc_q;
+  acc_t check_row_acc_q;
+
+  always_ff @(posedge clk) begin
+    if (lag0_corr) begin
+      check_sum_acc_q <= acc_t'(check_size(neg_cr)) + acc_t'(check_size(neg_ci));
+      check_row_acc_q <= acc_t'(check_size(rr)) + acc_t'(check_size(ri));
+    end else if (pass1_corr) begin
+      check_sum_acc_q <= check_sum_acc_q + acc_t'(check_size(neg_cr)) + acc_t'(check_size(neg_ci));
+      check_row_acc_q <= check_row_acc_q + acc_t'(check_size(rr)) + acc_t'(check_size(ri));
+    end
+  end
+
   a_block_log2 :
   assert property (snap_valid |-> int'(block_log2) inside {[BLOCK_LOG2_MIN : BLOCK_LOG2_MAX]})
   else $error("chg_iqc_error: block length out of range");
@@ -687,6 +798,38 @@ module chg_iqc_error #(
   assert property (step == step_t'(MEAN_STEP) |-> check_lags_in_range)
   else $error("chg_iqc_error: lag sum beyond the sample range");
 
+  a_offset_error :
+  assert property (step == step_t'(OFFSET_STEP + 1) |->
+      e_d_i_q == err_value_t'(off_floor_i_q) + err_value_t'(off_round_i_q)
+      && e_d_q_q == err_value_t'(off_floor_q_q) + err_value_t'(off_round_q_q))
+  else $error("chg_iqc_error: offset error overflowed its width");
+
+  a_products :
+  assert property (step == step_t'(SQUARE_STEP) |-> product_q == mu_i_q * mu_i_q
+      ##1 product_q == mu_q_q * mu_q_q ##(BASE_STEP - SQUARE_STEP - 1) product_q == mu_i_q * mu_q_q)
+  else $error("chg_iqc_error: split product differs from the whole one");
+
+  a_constants :
+  assert property (step == step_t'(CONST_STEP + 1) |->
+      base_cr_q == base_t'(square_i_q) - base_t'(square_q_q)
+      && base_rr_q == base_t'(square_i_q) + base_t'(square_q_q)
+      && const_cr_q == corr_t'(base_cr_q) <<< (LB + int'(n_excess_q))
+      && const_rr_q == corr_t'(base_rr_q) <<< (LB + int'(n_excess_q))
+      && const_ci_q == corr_t'(base_ci_q) <<< (LB + 1 + int'(n_excess_q)))
+  else $error("chg_iqc_error: split mean constants differ from the whole ones");
+
+  a_block_sums :
+  assert property (step == step_t'(ACC_STEP) |->
+      sum_acc == check_sum_acc_q && h_value == {check_row_acc_q, 1'b0})
+  else $error("chg_iqc_error: split block sums differ from the whole ones");
+
+  a_split_tests :
+  assert property (step == step_t'(FIGURE_STEP) |->
+      p_part_q == size_t'(power_q) >> improper_shift_q
+      && improper == (p_positive_q && {coh0_high_q, coh0_low_q} > part)
+      && metric_wide == {sum_acc, METRIC_FRAC'(0)} >> p_top_q)
+  else $error("chg_iqc_error: two-step shift or split compare wrong");
+
   a_done_step :
   assert property (done == (step == step_t'(DONE_STEP)))
   else $error("chg_iqc_error: done outside its step");
@@ -695,21 +838,30 @@ module chg_iqc_error #(
   assert property (figures_q.valid == (step == step_t'(FIGURES_STEP)))
   else $error("chg_iqc_error: figures outside their step");
 
+  a_lag_stages :
+  assert property (step > step_t'(STAGES) |-> corr_tag == $past(issue, STAGE_CORR)
+      && pair_low_tag == $past(issue, STAGE_PAIR_LOW) && pair_high_tag == $past(issue, STAGES))
+  else $error("chg_iqc_error: lag pipeline stages differ from the schedule");
+
   a_power_issue :
   assert property (lag0_corr |-> step == step_t'(PASS1_STEP + STAGE_CORR))
   else $error("chg_iqc_error: lag 0 out of step");
 
   a_tap_source :
   assert property (load && load_field >= FB'(2) && !load_field[0] |->
-      stage_tag[STAGE_CORR].valid && stage_tag[STAGE_CORR].pass2
-      && FB'(stage_tag[STAGE_CORR].lag) == (load_field - FB'(2)) >> 1)
+      corr_tag.valid && corr_tag.pass2
+      && FB'(corr_tag.lag) == (load_field - FB'(2)) >> 1)
   else $error("chg_iqc_error: tap error taken from the wrong lag");
 
   a_tap_repeat :
   assert property (load && load_field >= FB'(2) && load_field[0] |->
-      !stage_tag[STAGE_CORR].valid && check_corr_tag_q.valid && check_corr_tag_q.pass2
+      !corr_tag.valid && check_corr_tag_q.valid && check_corr_tag_q.pass2
       && FB'(check_corr_tag_q.lag) == (load_field - FB'(3)) >> 1)
   else $error("chg_iqc_error: imaginary part of a tap not held in the pipeline");
+
+  a_tap_held :
+  assert property (load && load_field >= FB'(2) && load_field[0] |-> neg_ci == $past(neg_ci))
+  else $error("chg_iqc_error: imaginary part of a tap changed in the gap of pass 2");
 
   a_err_order :
   assert property (err_q.valid |-> check_figures_seen

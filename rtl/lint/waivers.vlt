@@ -23,3 +23,7 @@ lint_off -rule UNUSEDSIGNAL -file "*/chg_error.sv" -match "*'qual_q'*"
 // sequence flag of the status, which only the access logic of chg_regs reads.
 lint_off -rule UNUSEDSIGNAL -file "*/chg_regs_read.sv" -match "*'decode_q'*"
 lint_off -rule UNUSEDSIGNAL -file "*/chg_regs_read.sv" -match "*'status'*"
+
+// The top's latency check takes the synchronized reset as sampled data, so a
+// beat in the cycle that ends the reset is not expected on the output.
+lint_off -rule SYNCASYNCNET -file "*/chg_iqc.sv" -match "*core_rst_n*"

@@ -5,6 +5,7 @@
 rtl/chg_iqc_pkg.sv
 +incdir+rtl
 rtl/chg_lead_one.sv
+rtl/chg_iqc_error_lags.sv
 rtl/chg_iqc_error.sv
 rtl/chg_iqc_guard.sv
 rtl/chg_iqc_adapt.sv
