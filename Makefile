@@ -266,7 +266,7 @@ mutants: iqc-mutants
 
 iqc-mutants:
 	@python3 scripts/mutants.py run --table dv/mutants/iqc_table.csv --out $(BUILD_DIR)/iqc_mutants --jobs $(JOBS) \
-	  --filelist $(IQC_TB_LIST) --lists dv/tests/cases/iqc_regress.list,dv/tests/cases/iqc_unit.list \
+	  --filelist $(IQC_TB_LIST) --top chg_iqc_tb --lists dv/tests/cases/iqc_regress.list,dv/tests/cases/iqc_unit.list \
 	  --rtl-list $(IQC_RTL_LIST) --rtl-top $(IQC_TOP) \
 	  --command '$(call sim_run,{filelist},$(IQC_MODEL_SRC),{top},{seed},$(call sim_define,CHG_BUILD={cfg}) +test={test} +seed_name={seed_name} {plusargs})'
 

@@ -415,7 +415,7 @@ def run_test(test, work, args):
     build, name, seed_name, *plusargs = test.split()
     source_list, _, top = name.partition(":")
     if not top:
-        source_list, top = args.filelist, "tb"
+        source_list, top = args.filelist, args.top
     filelist = os.path.join(work, "files.f")
     with open(filelist, "w") as handle:
         for word in flatten(source_list):
@@ -570,6 +570,7 @@ def main():
     run_parser.add_argument("--table", required=True)
     run_parser.add_argument("--out", required=True)
     run_parser.add_argument("--filelist", default="dv/tb/tb.f")
+    run_parser.add_argument("--top", default="tb", help="top of the tests of the regression list")
     run_parser.add_argument("--units", default="")
     run_parser.add_argument("--lists", default="dv/tests/cases/regress.list,dv/tests/cases/unit.list")
     run_parser.add_argument("--timeout", type=int, default=600)
