@@ -470,3 +470,60 @@ uncorrected at its limits reads 0.16 to 0.37 on one-sided noise, so the
 tracking bad bound lies below it and a lost correction is reverted, while the
 acquisition bad bound lies above every uncorrected input and acquisition from
 reset never reverts.
+
+9. Targets and limits
+=====================
+
+9.1 Targets
+-----------
+
+The targets apply to the default build, with the front end drawn within gain
++-2%, LO phase +-3 degrees, branch bandwidth +-3%, sampling skew +-1% of the
+sample period and offsets +-1% of full scale. They are listed in the
+following table.
+
+========================================================  ================================
+Target                                                     Inputs
+========================================================  ================================
+image rejection of at least 60 dB after convergence        complex noise over 0.05 to 0.35
+                                                           and -0.30 to 0.10 of the sample
+                                                           rate, single tones between 0.02
+                                                           and 0.45 either side of DC
+image within 1.5 dB of the blind fixed point               complex noise over -0.4 to 0.4
+image rejection kept at 60 dB or more for 2^22 samples     asymmetric noise, then symmetric
+in tracking after a switch
+residual mean below one output LSB per branch              every input above
+within 1 dB of the steady image level in 2^20 samples      every input above
+latency of at most 10 cycles, the same for every build     every build
+========================================================  ================================
+
+On symmetric noise the estimate's own noise sets a floor. A one-shot
+estimate from N samples leaves a tap error power of about (T - 1/2)/N, and a
+magnitude-mode step of 2^-(q+1) of the Newton step leaves about 2^-(q+2) of
+that in steady state, which the gate prints beside the measured spread.
+One-sided inputs and tones do not carry this noise.
+
+9.2 Limits of the plain update
+------------------------------
+
+The update moves each tap against its own pseudo-correlation. Its Jacobian
+J[k][m] = r(m-k) + r(k+m) is well conditioned on a single tone and on white
+noise, but on band-limited noise its eigenvalues spread over three to six
+decades of the power, so the directions with small eigenvalues adapt over
+thousands of blocks and the image falls slowly after the first 20 to 30 dB.
+On one-sided and asymmetric noise J also has eigenvalues with a small
+negative real part (about -0.01 and -0.0035 of the power), along which the
+bank drifts away slowly. Leakage toward the last-good bank does not hold
+that drift, because every good block copies the active bank into the
+last-good bank, so the leakage target moves with the bank. The guard then
+reverts once the metric passes the tracking bad bound.
+
+On symmetric noise the blind fixed point itself lies along a direction of
+small eigenvalue, so the loop stops short of it. The best correction of eight
+causal taps over -0.4 to 0.4 leaves the image near -54 dB for the front end
+at its limits, because the skew's odd image needs taps on both sides, so the
+switch target cannot be met by any bank of this structure.
+
+Two tones of unequal power, the improper test on the output, and the weak
+signal on the narrow builds are listed with their figures in the README
+(section 6.3) and in ``dv/tests/iqc_known_failures.list``.
