@@ -498,10 +498,12 @@ latency of at most 10 cycles, the same for every build     every build
 ========================================================  ================================
 
 On symmetric noise the estimate's own noise sets a floor. A one-shot
-estimate from N samples leaves a tap error power of about (T - 1/2)/N, and a
-magnitude-mode step of 2^-(q+1) of the Newton step leaves about 2^-(q+2) of
-that in steady state, which the gate prints beside the measured spread.
-One-sided inputs and tones do not carry this noise.
+estimate from N samples leaves a tap error power of about (T - 1/2)/N. A
+direction of loop gain g keeps g / (2 - g) of its one-shot error in steady
+state, and the gate predicts the floor of each tracking shift from the
+Jacobian and the covariance of the lag sums on the same input and prints it
+beside the measured spread. One-sided inputs and tones do not carry this
+noise.
 
 9.2 Limits of the plain update
 ------------------------------
