@@ -132,13 +132,22 @@ Stage  Work
 =====  ===========================================================================
 R0     input register: unpacking, overrange bits, block tags (section 4)
 R1     window: the S samples of the beat and the T - 1 valid samples before them
-R2     products w[m] * conj(y) and the direct terms; the active bank and e are
-       read here and only here
-R3     first half of the sums
-R4     sums, minus e
-R5     convergent rounding and saturation
-R6     output register, to the stream and to the statistics
+R2     partial products of the low and the high half of each tap w[m] with
+       conj(y), and the direct terms (the active bank and e are read here and
+       only here)
+R3     sums of the partial products over groups of taps
+R4     sums minus e, with the C + 1 fraction bits and the quotient bits summed
+       apart
+R5     exact sums, with the carries out of the fraction bits added to the
+       quotient bits
+R6     convergent rounding and saturation into the output register, to the
+       stream and to the statistics
 =====  ===========================================================================
+
+The low half of a tap holds its C/2 least significant bits, taken as unsigned,
+and the high half the signed rest. Each tap is split because a full product
+and its carry chain do not fit in one cycle at 320 MHz, and for the same
+reason R4 keeps the fraction bits apart from the quotient bits.
 
 A beat presented on the input in cycle t is on the output in cycle t + 7. An
 idle beat passes the pipeline as an idle output beat, with zero data and user
