@@ -62,4 +62,16 @@ int chg_iqc_model_read(const chg_iqc_model_t *model, uint32_t addr, uint32_t *da
 int chg_iqc_model_cycle(chg_iqc_model_t *model, const chg_iqc_beat_in_t *in, const chg_iqc_apb_t *apb,
                         chg_iqc_beat_out_t *out, int *irq);
 
+/* Block-level interface: one block's sequence (design specification, sections
+ * 6.1 to 6.7) on given statistics, settings, step state and banks, the
+ * constant e of a bank, and the reset words of a gear. */
+long long chg_iqc_ref_block(int samples, int width, int taps, int coef_w,
+                            int enabled, int magnitude, int start_gear,
+                            const int *gear_words, int qual, int clip_limit,
+                            const long long *sums, int clip_count, int sat_count,
+                            int *engine, const int *active, const int *good, const int *clamp,
+                            long long *errors, int *shifts, int *values, int *outcome);
+void chg_iqc_ref_econst(int width, int coef_w, int taps, const int *bank, long long *e);
+void chg_iqc_ref_gear_reset(int width, int coef_w, int *gear_words);
+
 #endif

@@ -7,16 +7,6 @@
 
 #include "chg_iqc_model.h"
 
-/* block-level interface of the model */
-long long chg_iqc_ref_block(int samples, int width, int taps, int coef_w,
-                            int enabled, int magnitude, int start_gear,
-                            const int *gear_words, int qual, int clip_limit,
-                            const long long *sums, int clip_count, int sat_count,
-                            int *engine, const int *active, const int *good, const int *clamp,
-                            long long *errors, int *shifts, int *values, int *outcome);
-void chg_iqc_ref_econst(int width, int coef_w, int taps, const int *bank, long long *e);
-void chg_iqc_ref_gear_reset(int width, int coef_w, int *gear_words);
-
 #define MAX_FIELDS      (2 * CHG_IQC_MAX_TAPS + 2)
 #define ENGINE_WORDS    (4 + 3 * MAX_FIELDS)
 #define ENGINE_Q        4
