@@ -306,8 +306,10 @@ the last-good bank after a good period, which the disarm then stops. A block who
 acquisition adds one to the update count, and when the new count is at least
 ACQ_UPDATES the gear moves to tracking and the count clears (so 0 and 1 both
 leave acquisition at the first update). Reset, a revert
-and a commit clear the armed flag, so a slow acquisition from reset is never
-reverted.
+and a commit clear the armed flag, so a slow acquisition from reset is not
+reverted before a good block, and the acquisition bad bound lies above the
+metric of every uncorrected input (section 8), so it is not reverted after
+one either.
 
 On a gear change and on every revert, each field's step exponent q is set to
 the new gear's Q_INIT of its class in the block's mode (the mode of the block
