@@ -137,7 +137,9 @@ module chg_iqc_adapt #(
   logic                                neg_old;
   logic        [   RUN_W:0]            run_inc;
   logic                                flip;
-  logic                                raise;
+  logic                                run_full;
+  logic                                q_down;
+  logic                                q_up;
   logic signed [   Q_W+1:0]            q_step;
   logic signed [   Q_W+1:0]            q_floor;
   logic        [   Q_W-1:0]            q_new;
@@ -172,13 +174,15 @@ module chg_iqc_adapt #(
 
     run_inc = {1'b0, run_old} + (RUN_W + 1)'(1);
     flip    = known_old && (err_neg != neg_old);
-    raise   = !flip && (run_inc >= {1'b0, win_cfg.gears[dec.gear].up_run});
+    run_full = !flip && (run_inc >= {1'b0, win_cfg.gears[dec.gear].up_run});
 
     // q is the step's log2 in sign mode and an extra shift in magnitude
     // mode, so the rule runs the other way there
-    if (flip != win_cfg.magnitude && (flip || raise)) begin
+    q_down = win_cfg.magnitude ? run_full : flip;
+    q_up   = win_cfg.magnitude ? flip : run_full;
+    if (q_down) begin
       q_step = signed'({2'b00, q_old}) - (Q_W + 2)'(1);
-    end else if (flip || raise) begin
+    end else if (q_up) begin
       q_step = signed'({2'b00, q_old}) + (Q_W + 2)'(1);
     end else begin
       q_step = signed'({2'b00, q_old});
@@ -194,7 +198,7 @@ module chg_iqc_adapt #(
 
     if (flip) begin
       run_new = RUN_W'(1);
-    end else if (raise) begin
+    end else if (run_full) begin
       run_new = '0;
     end else begin
       run_new = run_inc[RUN_W-1:0];
