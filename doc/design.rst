@@ -571,7 +571,14 @@ In the coherent test raw[m] = mean[m] + ((K[m] << n) >>> KF) is the lane's
 mean sum with its offset correction added back, K taken from the active bank.
 When P_raw is zero the block is frozen for low power and the coherent test
 is false. The degenerate test catches DC and single tones at multiples of
-fs/(2*LANES). The coherent test catches such tones mixed with other signals:
+fs/(2*LANES). For a tone at a distance d from such a multiple, in units of
+the full rate, the lag sums are cos(2*pi*LANES*d) times the power sums, so
+the test freezes tones with abs(d) < acos(1 - 2^-DEGEN_SHIFT) /
+(2*pi*LANES). DEGEN_SHIFT resets to 18 - 2*log2(LANES) (16, 14, 12 and 10 at
+2, 4, 8 and 16 lanes), which sets that band to +-0.00044 of the full rate on
+every build. Noise on the input narrows the band, and DC is frozen while it
+lies more than 3.01 * DEGEN_SHIFT dB above the rest of the input (36.1 dB at
+eight lanes). The coherent test catches such tones mixed with other signals:
 each lane then sees a DC (even multiples) or an alternating sequence (odd
 multiples) on top of its noise, which the lag test cannot separate.
 
@@ -896,13 +903,18 @@ armed and bad run >= REVERT_COUNT  revert (a REVERT_COUNT of 0 acts as 1)
 =================================  ==========================================
 
 A revert loads the shadow bank from the last-good bank, overriding the
-block's update, clears armed and the bad run, and returns the engine to
-acquisition (section 6.4). A qualified block that is not reverted requests a
-swap of its update. A revert also requests a swap.
+block's update, clears the bad run, and returns the engine to acquisition
+(section 6.4). A qualified block that is not reverted requests a swap of its
+update. A revert also requests a swap.
 
-Armed and the bad run are cleared at reset, at a revert and when a commit
-lands, so a revert needs a good block since the last of these. The last-good bank resets to the
-reset coefficients.
+Armed is cleared at reset and when a commit lands, so a revert needs a good
+block since the last of these, and acquisition from reset or from a
+committed bank is never reverted to the reset or software bank. A revert
+keeps armed, because its last-good bank is that of a good block. While the
+metric stays above REVERT_BOUND the guard therefore reverts after every
+REVERT_COUNT bad blocks, which holds the bank near the last-good bank. The
+bad run is cleared at reset, at a revert and when a commit lands. The
+last-good bank resets to the reset coefficients.
 
 8. Banks and ownership
 ======================

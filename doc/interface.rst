@@ -204,7 +204,7 @@ Bits     Field            Description
 1        SWAP_PENDING     a swap (update, revert or commit) is pending
 2        COMMIT_PENDING   the pending swap is a commit
 3        GEAR             0 acquisition, 1 tracking
-4        ARMED            a revert is armed
+4        ARMED            a good block since reset or the last commit
 5        BLOCK_ENABLED    the current block began with ENABLE set
 11:8     BAD_RUN          consecutive qualified blocks above REVERT_BOUND
 20:16    BLOCK_LOG2       n of the current block
@@ -283,7 +283,7 @@ for B_DET_SHIFT, design specification section 5.3.3).
 Register    Bits     Field            Reset  Use
 ==========  =======  ===============  =====  ===================================
 QUAL        5:0      LOW_POWER        4      signed, low power freeze threshold
-QUAL        12:8     DEGEN_SHIFT      6      degenerate test
+QUAL        12:8     DEGEN_SHIFT      (1)    degenerate test
 QUAL        20:16    COH_SHIFT        4      coherent test on alt sums
 QUAL        28:24    MEAN_SHIFT       6      mean spread limit, 2^-MEAN_SHIFT of
                                              full scale
@@ -296,8 +296,12 @@ FREEZE      12:8     B_SENS_SHIFT     4      B freeze, sensitivity outside the
 FREEZE      20:16    S_SENS_SHIFT     10     S freeze
 ==========  =======  ===============  =====  ===================================
 
-The four registers therefore read 0x06040604 (QUAL), 0x00000010
-(CLIP_LIMIT), 0x00400004 (GUARD) and 0x000A040A (FREEZE) after reset.
+(1) DEGEN_SHIFT resets to 18 - 2*log2(LANES): 16, 14, 12 and 10 at 2, 4, 8
+and 16 lanes.
+
+The four registers therefore read 0x06040C04 (QUAL, eight lanes), 0x00000010
+(CLIP_LIMIT), 0x00400004 (GUARD) and 0x000A040A (FREEZE) after reset. QUAL
+reads 0x06041004, 0x06040E04 and 0x06040A04 at 2, 4 and 16 lanes.
 
 The mean spread limit is absolute, so it must stay above the spread of the
 converter's own lane offsets. The reset value of 6 (1.56% of full scale)

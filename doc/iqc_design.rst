@@ -295,21 +295,25 @@ sequence runs:
    taps move    = qualified and not revert
    offsets move = not disabled and not clipping and not revert
 
-After the block: a revert clears the bad run and the armed flag, returns the
-gear to acquisition and clears the update count. Otherwise a judged block sets
-the bad run to bad_run + 1 (saturating at 15) when bad and to zero when not,
-and a good block sets the armed flag. A block frozen only as improper is
-judged because a bank that has run away (a tap near 0.09 at the default
+After the block: a revert clears the bad run, returns the gear to
+acquisition and clears the update count. Otherwise a judged block sets the
+bad run to bad_run + 1 (saturating at 15) when bad and to zero when not, and
+a good block sets the armed flag. A block frozen only as improper is judged
+because a bank that has run away (a tap near 0.09 at the default
 IMPROPER_SHIFT) makes its own output improper, and its taps would otherwise
-stay frozen for good. A real-valued input can therefore cause one revert to
-the last-good bank after a good period, which the disarm then stops. A block whose taps move in
-acquisition adds one to the update count, and when the new count is at least
-ACQ_UPDATES the gear moves to tracking and the count clears (so 0 and 1 both
-leave acquisition at the first update). Reset, a revert
-and a commit clear the armed flag, so a slow acquisition from reset is not
-reverted before a good block, and the acquisition bad bound lies above the
-metric of every uncorrected input (section 8), so it is not reverted after
-one either.
+stay frozen for good. A block whose taps move in acquisition adds one to the
+update count, and when the new count is at least ACQ_UPDATES the gear moves
+to tracking and the count clears (so 0 and 1 both leave acquisition at the
+first update).
+
+Reset and a commit clear the armed flag, so a slow acquisition from reset is
+not reverted before a good block, and the acquisition bad bound lies above
+the metric of every uncorrected input (section 8), so it is not reverted
+after one either. A revert keeps the armed flag, because its last-good bank
+is that of a good block. While the metric stays above the bad bound the
+guard therefore reverts after every REVERT_COUNT judged blocks, which holds
+the bank near the last-good bank. A real-valued input after a good period
+reverts in this way until a proper input returns.
 
 On a gear change and on every revert, each field's step exponent q is set to
 the new gear's Q_INIT of its class in the block's mode (the mode of the block
