@@ -580,7 +580,12 @@ every build. Noise on the input narrows the band, and DC is frozen while it
 lies more than 3.01 * DEGEN_SHIFT dB above the rest of the input (36.1 dB at
 eight lanes). The coherent test catches such tones mixed with other signals:
 each lane then sees a DC (even multiples) or an alternating sequence (odd
-multiples) on top of its noise, which the lag test cannot separate.
+multiples) on top of its noise, which the lag test cannot separate. No test
+catches input whose components lie on each other's interleaving images
+(frequencies adding up to, or differing by, a multiple of fs/LANES). Blocks
+of such input qualify, and the bank moves to cancel that content as
+mismatch, limited by the clamps in force and, once a good block has armed
+it, by the guard (section 7).
 
 The alternating sums carry no lane offset, so their test is relative to the
 block power, and the leading-one comparison places its threshold within a
@@ -726,13 +731,13 @@ A skipped field keeps its active value, and its step state is unchanged.
 --------------
 
 Each coefficient has a step state q (5 bits), its last direction, a flag
-that the last direction is known, and a run count (3 bits). The bounds LO
-and HI of q depend on the mode. In sign mode they are QMIN and QMAX of the
-current gear and q is the exponent of the step. In magnitude mode they are
-SHIFT_MIN and SHIFT_MIN + SHIFT_SPAN (limited to 31) of the current gear and
-q is a right shift of the error, so a smaller step is a larger q. For a field
-that is not skipped, with UP_RUN from the current gear (an UP_RUN of 0 acts
-as 1):
+that the last direction is known, and a run count (3 bits). Every gear
+setting of this section is taken from the gear in force when the block's
+sequence runs. The bounds LO and HI of q depend on the mode. In sign mode
+they are QMIN and QMAX and q is the exponent of the step. In magnitude mode
+they are SHIFT_MIN and SHIFT_MIN + SHIFT_SPAN (limited to 31) and q is a
+right shift of the error, so a smaller step is a larger q. For a field that
+is not skipped (an UP_RUN of 0 acts as 1):
 
 .. code-block:: text
 
@@ -758,16 +763,16 @@ B      same as G                                   same as G
 =====  ==========================================  ==============================
 
 x is limited to 0 to C - 2, and a magnitude-mode step of G, S or B to 1 to
-2^(C-2) LSB. QINIT is that of the current gear. In sign mode the step is
-thus capped at the power of two at or below the correction that the block
-itself measured (half the error of K), so a step that doubled during a long
-run of one sign cannot carry a lane past the others, and two lanes that
-close on each other in one block cannot pass (for S, not with a step above
-2^QINIT). The cap of S acts only on such steps, because r_S is sized for
-the lane pattern that e_s sees most strongly, the alternating one. A smooth
-skew pattern reaches e_s with 2 - 2 cos(2 pi/LANES) of that weight (0.59 at
-eight lanes, 0.15 at sixteen), and a cap at every step would move it by a
-few percent of its error per block.
+2^(C-2) LSB. In sign mode the step is thus capped at the power of two at or
+below the correction that the block itself measured (half the error of K),
+so a step that doubled during a long run of one sign cannot carry a lane
+past the others, and two lanes that close on each other in one block cannot
+pass (for S, not with a step above 2^QINIT). The cap of S acts only on such
+steps, because r_S is sized for the lane pattern that e_s sees most
+strongly, the alternating one. A smooth skew pattern reaches e_s with
+2 - 2 cos(2 pi/LANES) of that weight (0.59 at eight lanes, 0.15 at
+sixteen), and a cap at every step would move it by a few percent of its
+error per block.
 
 In magnitude mode the loop gain of S and B is at most 2^-q' for every lane
 pattern of the field with the other fields held (section 5.3.4), and that
@@ -797,10 +802,11 @@ wrote and did not commit.
 ---------
 
 The engine starts in acquisition. Each qualified block that is not reverted
-counts one update. When the count is at least ACQ_UPDATES in acquisition, the
-gear changes to tracking at the guard's decision, every q is set to the
-tracking gear's QINIT (SHIFT_MIN in magnitude mode) and every last direction
-becomes unknown. The next block start takes the tracking gear's BLOCK_LOG2.
+counts one update. The gear changes to tracking at the decision of a block
+that counts an update and brings the count to at least ACQ_UPDATES, so an
+ACQ_UPDATES of 0 acts as 1. Every q is then set to the tracking gear's QINIT
+(SHIFT_MIN in magnitude mode) and every last direction becomes unknown. The
+next block start takes the tracking gear's BLOCK_LOG2.
 
 At reset, at a revert and when a commit lands, the engine returns to
 acquisition, clears the update count, sets every q to the acquisition QINIT
@@ -837,8 +843,8 @@ the last lane it forms, per field,
    carry' = t - corr * LANES            (-LANES/2 <= carry' < LANES/2)
 
 and a hold pass writes every lane of the shadow bank again, one lane per
-cycle, with c - corr clamped to the clamps in force. A frozen block changes
-neither the sum nor the carry.
+cycle, with the value written in pass 2 minus corr (p - corr), clamped to
+the clamps in force. A frozen block changes neither the sum nor the carry.
 
 In a b_alt_hold block (every lag-3 block, section 5.3.3) the hold pass also removes the
 alternating component of B's changes, which no statistic of the block
@@ -851,12 +857,12 @@ of B in lane m, it forms
    corr_a  = (t_a + LANES/2) >>> LB
    alt_carry' = t_a - corr_a * LANES
 
-and writes B of lane m as c - corr - (-1)^m * corr_a, clamped. At two lanes
+and writes B of lane m as p - corr - (-1)^m * corr_a, clamped. At two lanes
 this keeps B unchanged in such a block.
 
 A field is not corrected in a block in which a clamp limited one of its
 lanes in pass 2 (the value before the clamp lay outside it). Its hold pass
-writes c unchanged and the carry is kept. For B such a block also skips the
+writes p unchanged and the carry is kept. For B such a block also skips the
 alternating correction and keeps alt_carry. The correction would otherwise
 take back most of the other lanes' moves while the pinned lane cannot move,
 and they would follow about LANES times slower than the step rule intends.
@@ -890,7 +896,8 @@ error and adds LANES + 3 to SEQ_LEN. chg_adapt asserts the cycle of
 ========
 
 The guard acts once per block, at the end of the sequence, and only on a
-qualified block. The bounds are those of the gear in use during the block.
+qualified block. The bounds are those of the gear in force when the block's
+sequence runs.
 
 =================================  ==========================================
 Condition                          Action
@@ -1244,18 +1251,20 @@ The gain-step cases (gainstep) reproduce the closed-loop gain test of the
 top-level testbench on the C model: a converter without mismatch but one
 lane's gain, off by +1% or -1%, eight block-periodic tones over 0.01 to 0.15
 of the full rate at full scale / 8 rms, blocks of 2^10 words in both gears,
-the gear change after 40 updates and 2^16 words in all. A case is met when G
-of the stepped lane, less the mean of the others, ends within 0.1% of its
-least-squares value, G of every other lane within 0.1% of their mean, and
-the coefficient spur falls by 20 dB. The net-B weights of section 5.3.6 were
-made for these cases. With them every case meets in sign mode: G of the
-stepped lane ends 0.006% to 0.065% from its least-squares value, the other
-lanes within 0.075% of their mean, and the coefficient spur falls by 26.7 to
-37.7 dB. In magnitude mode every case meets as well, with G of the stepped
-lane 0.006% to 0.038% from its value, the other lanes within 0.022% of their
-mean and the coefficient spur 27.1 to 51.1 dB lower. Before the net-B
-weights every case missed, with G of the stepped lane 0.31 to 0.36% short of
-its value in sign mode.
+the gear change after 40 updates and 2^16 words in all. The gate runs four
+cases, each on one draw of the tones: lanes 5 (+1%) and 2 (-1%) stepped at
+eight lanes, lane 11 (-1%) on b16w14c20 and lane 1 (+1%) on b2w14c20. A case
+is met when G of the stepped lane, less the mean of the others, ends within
+0.1% of its least-squares value, G of every other lane within 0.1% of their
+mean, and the coefficient spur falls by 20 dB. The net-B weights of section
+5.3.6 were made for these cases. With them all four meet in sign mode: G of
+the stepped lane ends 0.006% to 0.065% from its least-squares value, the
+other lanes within 0.075% of their mean, and the coefficient spur falls by
+26.7 to 37.7 dB. In magnitude mode all four meet as well, with G of the
+stepped lane 0.006% to 0.038% from its value, the other lanes within 0.022%
+of their mean and the coefficient spur 27.1 to 51.1 dB lower. Before the
+net-B weights every case missed, with G of the stepped lane 0.31 to 0.36%
+short of its value in sign mode.
 
 The input level of the default build was swept on noise over 0.02 to 0.08
 from -30 dBFS rms to -12.2 dBFS rms, the highest level at which no sample of
@@ -1561,6 +1570,12 @@ the test results those of ``make test`` and ``make long-test``.
   misses in sign mode (2.50 to 12.23 dB above the optimum), with S 3738 to
   9271 LSB rms from it (``make gate``), and in magnitude mode every one but
   noise over 0.40 to 0.48 (2.90 to 11.16 dB above).
+* One lane's gain step at sixteen lanes. The gain-step goal of section 9.2
+  for the other lanes (G within 0.1% of their mean) is shown there only on
+  the one draw that the gate runs, with the other lanes within 0.075% of
+  their mean (``make gate``). Other draws at sixteen lanes can miss it, with
+  the lanes next to the stepped one outside 0.1% of the others' mean, and
+  none of them is run.
 * Magnitude mode at sixteen lanes on tones. The low and high tones end 32.61
   and 44.99 dB above the optimum (``make gate GATE_OPTIONS=--magnitude``),
   with S 486 and 1530 LSB rms from it, against 9.35 and 5.32 dB below it in
@@ -1588,6 +1603,14 @@ the test results those of ``make test`` and ``make long-test``.
   therefore caught at sixteen lanes only from -21.7 dBFS up. A converter
   with larger offsets than specified needs a lower MEAN_SHIFT, or every
   block is frozen as coherent.
+* Input on its own interleaving images. No test of section 5.4 catches input
+  whose components lie on each other's interleaving images (frequencies
+  adding up to, or differing by, a multiple of fs/LANES, such as two equal
+  tones at 0.20 and 0.30 of the full rate at eight lanes). Such input makes
+  the lane powers and pair sums differ without any mismatch, and the bank
+  moves to cancel that content as mismatch, limited by the clamps in force
+  and, once a good block has armed it, by the guard. No run of the gate or
+  the testbench measures this case.
 * The top-level ``outlier`` tests fail the rule that the other lanes' mean
   moves by at most delta/LANES + 1 LSB at every block, in 12 runs of
   ``make test`` and 2 of ``make long-test`` on every build, although the all-lane means are held. On

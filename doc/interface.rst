@@ -45,7 +45,7 @@ time. The input words are never stalled and the stream has no ``tready``.
 2. Reset
 ========
 
-``rst_n`` resets every register of the block asynchronously. Its release is
+``rst_n`` resets the block's control state asynchronously. Its release is
 synchronized by two flops, so the block leaves reset at the second rising
 edge of ``clk`` after ``rst_n`` rises. The first cycle after that edge is
 called the first cycle after reset. While the block is in reset:
@@ -58,7 +58,8 @@ called the first cycle after reset. While the block is in reset:
 The converter word presented in the first cycle after reset is the first word
 of block 0, and an APB access in that cycle is served normally. A reset in
 mid-traffic discards every word in the pipeline, the statistics, the banks,
-the step state and every register, which return to their reset values.
+the step state and every control register, which return to their reset
+values.
 
 3. Converter input and stream output
 ====================================
@@ -318,7 +319,7 @@ below.
 ======  =======  ============  =========  =========  ==========================
 Offset  Bits     Field         ACQ reset  TRK reset  Use
 ======  =======  ============  =========  =========  ==========================
-0x00    4:0      BLOCK_LOG2    14         16         n, limited to 8 to 24
+0x00    4:0      BLOCK_LOG2    14         16         n
 0x00    10:8     UP_RUN        2          3          same signs to raise q
 0x00    20:16    LEAK_SHIFT    0          0          0 disables leakage
 0x04    4:0      Q_MIN         2          0          step bounds of K
@@ -345,8 +346,12 @@ Offset  Bits     Field         ACQ reset  TRK reset  Use
 0x1C    31:29    SHIFT_SPAN    7          0
 ======  =======  ============  =========  =========  ==========================
 
-In other builds every step bound is that of the default build plus C - 18,
-with the offsets below, and all step bounds are limited to 0 to C - 2.
+Every field of the gear words reads back as written. BLOCK_LOG2 is limited
+to 8 to 24 where a block start samples it, and the step exponent to 0 to
+C - 2 where it is used (design specification, sections 3.2 and 6.2).
+
+In other builds every reset step bound is that of the default build plus
+C - 18, with the offsets below, limited to 0 to C - 2.
 
 * The 16-lane builds take a further 2 from Q_MIN of S.
 * The 16-lane builds add 3 to the acquisition Q_MIN of K, and 4, 3 and 3 to

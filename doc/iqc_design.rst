@@ -181,7 +181,8 @@ swap that is not decided waits for the next block start.
 
 A restart (CTRL.RESTART) makes the next valid beat a block start. If the cut
 block's window had begun and not ended, the window is aborted: it is counted
-(COUNT_ABORTED), leaves the snapshot unchanged and has no sequence.
+at the block start that cuts it (COUNT_ABORTED), leaves the snapshot
+unchanged and has no sequence.
 
 5. Statistics
 =============
@@ -449,10 +450,10 @@ With E the cycle in which the window's last beat is presented, the snapshot
 holds the block's sums from cycle E + 12 (SNAP_DELAY). The sequence is busy
 from cycle E + 1 to E + 99, and every result of the block (verdict, metric,
 counters, interrupt causes, gear, armed flag, bad run, swap request, shadow
-and last-good banks) is visible from cycle E + 100 (DONE_DELAY), so the
-sequence counts as writing the shadow bank at the edge that ends cycle E + 99
-for the swap decision of section 4. Reads of the shadow bank while the
-sequence runs may return old or new values. The guard
+and last-good banks) is visible from cycle E + 100 (DONE_DELAY). For the swap
+decision of section 4, a sequence that writes the shadow bank counts as
+writing it at the edge that ends cycle E + 99. Reads of the shadow bank while
+the sequence runs may return old or new values. The guard
 of 128 beats lets every sequence end before the next block start.
 
 The reset values of the settings are given in the following table. Sign-mode

@@ -47,7 +47,7 @@ the earliest. The input reads the low W bits of each slot. Neither stream has
 2. Reset
 ========
 
-``rst_n`` resets every register of the block asynchronously. Its release
+``rst_n`` resets the block's control state asynchronously. Its release
 passes a two-flop synchronizer, so the block leaves reset at the second rising
 edge of ``clk`` after ``rst_n`` rises, and the cycle after that edge is the
 first cycle after reset. While the block is in reset ``m_axis_tvalid``,
@@ -56,7 +56,7 @@ first cycle after reset. While the block is in reset ``m_axis_tvalid``,
 ends. A beat presented in the first cycle after reset is taken, and an APB
 access in that cycle is served normally. A reset in mid-traffic discards every
 beat in the pipeline and returns the statistics, the banks, the step state and
-every register to their reset values.
+every control register to their reset values.
 
 3. Streams
 ==========
@@ -199,8 +199,10 @@ IRQ_STATUS       6:0     causes          0        see the cause table
 IRQ_ENABLE       6:0     enables         0        irq = any enabled cause
 OVR_STICKY       S-1:0   OVR             0        sample position s saw overrange
 VERDICT          3:0     REASONS         0        disabled, low power, clipping, improper
-VERDICT          8       TAPS_MOVED      0
-VERDICT          9       OFFSETS_MOVED   0
+VERDICT          8       TAPS_MOVED      0        the flag taps move of the design
+                                                  specification (section 6.4), whether or
+                                                  not a value changed
+VERDICT          9       OFFSETS_MOVED   0        the flag offsets move, likewise
 VERDICT          10      GOOD            0
 VERDICT          11      REVERT          0
 VERDICT          12      GEAR            0        gear of the block's steps
@@ -225,7 +227,8 @@ CLAMP, FORCE     C-1:0   limit           min/max  words: offset min, offset max,
 STAT_BLOCK       \-      \-              0        words: SI low, SI high, SQ low, SQ high,
                                                   clip count, sat count, info
 STAT info        4:0     BLOCK_LOG2      0        n of the snapshot's block
-STAT info        8       ENABLED         0
+STAT info        8       ENABLED         0        the block was enabled (design
+                                                  specification, section 7.3)
 STAT info        9       MAGNITUDE       0
 STAT info        10      GEAR            0        gear at the block start
 STAT_LAG         \-      \-              0        words: II low, II high, QQ low, QQ high,
@@ -268,8 +271,8 @@ The counters are given in the following table, by word of COUNTERS.
 Word  Counter            Counts
 ====  =================  ================================================
 0     BLOCKS             blocks whose results became visible
-1     TAP_UPDATES        blocks whose taps moved
-2     OFFSET_UPDATES     blocks whose offsets moved and taps did not
+1     TAP_UPDATES        blocks with TAPS_MOVED set
+2     OFFSET_UPDATES     blocks with OFFSETS_MOVED but not TAPS_MOVED
 3     DISABLED           blocks frozen as disabled
 4     LOW_POWER          blocks frozen for low power
 5     CLIPPING           blocks frozen for clipping
