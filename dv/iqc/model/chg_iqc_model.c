@@ -891,9 +891,11 @@ static void run_sequence(const struct dims *d, const struct sums *sums, const st
 
     /* guard state */
     out->new_gear = eng->gear;
+
+    /* A revert keeps the armed flag, because the last-good bank it reloads
+     * comes from a good block. Only reset and a commit disarm. */
     if (out->revert) {
         eng->bad_run  = 0;
-        eng->armed    = 0;
         eng->updates  = 0;
         out->new_gear = GEAR_ACQ;
     } else {

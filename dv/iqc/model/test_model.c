@@ -824,17 +824,31 @@ static void test_known_block(void)
     case_run(&c, cfg, 1, 1, 0);
     CHECK(c.outcome[OUT_REVERT] && c.outcome[OUT_BAD] && !c.outcome[OUT_TAPS] && !c.outcome[OUT_OFFSETS] &&
           !c.outcome[OUT_GOOD] && c.outcome[OUT_SWAP] && !c.outcome[OUT_WRITE], "revert decision");
-    CHECK(c.engine[1] == 0 && c.engine[2] == 0 && c.engine[3] == 0, "guard after a revert");
+    CHECK(c.engine[1] == 1 && c.engine[2] == 0 && c.engine[3] == 0, "guard after a revert");
     check_values(&c, active, 6, "revert leaves the values");
     CHECK(c.outcome[OUT_NEW_GEAR] == 0 && c.outcome[OUT_GEAR] == 0, "revert in acquisition");
     for (f = 0; f < 6; f++)
         CHECK(c.engine[ENGINE_Q + f] == 0 && c.engine[ENGINE_LAST + f] == 0 && c.engine[ENGINE_RUN + f] == 0,
               "a revert in acquisition re-initializes field %d", f);
 
-    /* block 6: not armed, bad but no revert; ACQ_UPDATES 1 moves the gear */
+    /* blocks 5a and 5b: still armed, REVERT_COUNT 2 reverts at the second bad block */
     known_sums(&c, 1);
-    c.qual = (c.qual & 0xFFFF) | (1 << 16);
+    c.qual = (c.qual & ~0xF000) | (2 << 12);
     c.gear_words[5] = 500;
+    case_run(&c, cfg, 1, 1, 0);
+    CHECK(!c.outcome[OUT_REVERT] && c.outcome[OUT_BAD] && c.outcome[OUT_TAPS] && c.outcome[OUT_WRITE] &&
+          !c.outcome[OUT_GOOD], "first bad block after a revert");
+    CHECK(c.engine[1] == 1 && c.engine[2] == 1 && c.engine[3] == 1, "guard after one bad block");
+    check_values(&c, block1, 6, "first bad block after a revert");
+    case_run(&c, cfg, 1, 1, 0);
+    CHECK(c.outcome[OUT_REVERT] && c.outcome[OUT_BAD] && !c.outcome[OUT_TAPS] && c.outcome[OUT_SWAP] &&
+          !c.outcome[OUT_WRITE], "second revert");
+    CHECK(c.engine[1] == 1 && c.engine[2] == 0 && c.engine[3] == 0, "guard after the second revert");
+    check_values(&c, active, 6, "second revert leaves the values");
+
+    /* block 6: disarmed as by a commit, bad but no revert; ACQ_UPDATES 1 moves the gear */
+    c.engine[1] = 0;
+    c.qual = (c.qual & 0xFFFF) | (1 << 16);
     case_run(&c, cfg, 1, 1, 0);
     CHECK(!c.outcome[OUT_REVERT] && c.outcome[OUT_BAD] && c.outcome[OUT_TAPS] && !c.outcome[OUT_GOOD],
           "bad block without the armed flag");
