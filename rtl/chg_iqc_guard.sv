@@ -156,8 +156,10 @@ module chg_iqc_guard #(
     if (!rst_n) begin
       armed   <= 1'b0;
       bad_run <= '0;
-    end else if (commit || (apply && decision_q.revert)) begin
+    end else if (commit) begin
       armed   <= 1'b0;
+      bad_run <= '0;
+    end else if (apply && decision_q.revert) begin
       bad_run <= '0;
     end else if (apply && block_judged_q) begin
       armed <= armed || decision_q.good;
@@ -236,6 +238,18 @@ module chg_iqc_guard #(
   a_commit_clears :
   assert property (commit |=> !armed && bad_run == '0)
   else $error("chg_iqc_guard: commit did not disarm");
+
+  a_armed_held :
+  assert property (armed && !commit |=> armed)
+  else $error("chg_iqc_guard: disarmed without a commit");
+
+  a_armed_by_good :
+  assert property (!armed && !(apply && decision_q.good) |=> !armed)
+  else $error("chg_iqc_guard: armed without a good block");
+
+  a_revert_clears_run :
+  assert property (apply && decision_q.revert |=> bad_run == '0)
+  else $error("chg_iqc_guard: bad run kept across a revert");
 
   a_tracking_count :
   assert property (gear == 1'(GEAR_TRK) |-> updates == '0)
