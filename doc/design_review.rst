@@ -609,10 +609,11 @@ severity scale of section 1.
      - Revert not armed: from reset the metric is near 0.06, so a bad bound
        set for 60 dB would revert every few blocks in acquisition.
      - medium
-     - The guard arms only after a good block since the last reset, revert
-       or commit (section 6.4).
+     - The guard arms only after a good block since the last reset or
+       commit (section 6.4).
      - ``reset_conv`` and ``conv_noise`` (convergence from reset with the
-       default guard settings and no revert), ``revert``.
+       default guard settings and no revert), ``revert``,
+       ``revert_repeat`` (the guard stays armed across reverts).
    * - V1
      - A restart lets a block start while the previous block's sequence
        still runs. That block is enabled, loses the previous block's revert

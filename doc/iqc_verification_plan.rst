@@ -31,9 +31,12 @@ The error former, the guard, the adaptation and the banks have a bench of
 their own (``dv/iqc/unit``), which drives snapshots, settings, bank states,
 commits and swaps directly and compares the figures, the decision, every
 field's error, shift and new value, the bank actions and ``swap_ready`` with
-the model's block function. The model has a self-test of hand-worked cases
-(``test_model.c``), and seventeen deliberate faults in a copy of the model
-each made it fail.
+the model's block function. Every run of the bench must reach each freeze
+reason, both update forms, a good block, an improper-only block judged bad,
+a revert, a second revert with no good block, commit or reset since the
+first, both gear changes, a clamp hit and a commit during a sequence. The
+model has a self-test of hand-worked cases (``test_model.c``), and seventeen
+deliberate faults in a copy of the model each made it fail.
 
 The front-end model (``dv/iqc/frontend``, NumPy and SciPy) draws complex
 noise and tones through separate causal I and Q low-pass filters of differing
@@ -57,7 +60,7 @@ Target              Run
 ==================  ============================================================
 ``iqc-lint``        Verilator -Wall and slang on the five builds
 ``iqc-test``        model self-test, unit bench on five builds, top-level list
-                    ``dv/tests/cases/iqc_regress.list`` (140 runs)
+                    ``dv/tests/cases/iqc_regress.list`` (145 runs)
 ``iqc-elab``        synthesis read of the whole block on the five builds, no
                     latch, loop, undriven or multiply driven net
 ``iqc-mutants``     the corrector's mutant table (section 4)
@@ -105,7 +108,12 @@ length_commit       a block-length change and a commit landing mid-block
 restart             restarts in mid-window: aborted count, no sequence
 restart_results     a restart that starts a block right at a block's results
 reset_conv          reset during convergence, convergence again, no revert
-revert              forced error growth with the guard armed: revert, reload
+revert              forced error growth with the guard armed: revert, reload, the
+                    guard still armed
+revert_repeat       a weak tone near the mirror of the wanted tone keeps every
+                    block bad: a revert after every REVERT_COUNT bad blocks with
+                    the guard still armed, each reloading the last-good bank,
+                    which is in force when the weak tone ends
 sym_switch          a correction learned on one-sided noise kept in tracking on
                     symmetric noise
 ==================  ==============================================================

@@ -894,36 +894,36 @@
   // revert: forced error growth with the guard armed
   // ==========================================================================
 
-  task automatic test_revert();
-    int        n;
-    bit        reached;
-    bit [31:0] status;
-    bit [31:0] causes;
-    longint    reverts;
-    bit        reverted;
-    bit [31:0] good_bound;
-    bit [31:0] bad_bound;
-    n = conv_block_log2();
-    watchdog_limit = 140 * longint'((1 << n) + GUARD_BEATS + LEAD) * 2 + 50_000;
+  // The metric of a tone sums T lags of equal size, so the bounds scale
+  // with T: good below 0.031 T, bad above 0.094 T.
+  function automatic bit [31:0] tone_good_bound();
+    return 32'(T * 32'h0800);
+  endfunction
+
+  function automatic bit [31:0] tone_bad_bound();
+    return 32'(T * 32'h1800);
+  endfunction
+
+  // tone at 0.11, tone bounds in both gears, six acquisition updates
+  task automatic tone_guard_setup(int n);
     use_front_end(5, 0.0, 1'b0);
     front.add_tone(0.11, 0.5);
     wait_live();
     write_gears(n, n);
-
-    // The metric of a tone sums T lags of equal size, so the bounds scale
-    // with T: good below 0.031 T, bad above 0.094 T.
-    good_bound = 32'(T * 32'h0800);
-    bad_bound  = 32'(T * 32'h1800);
     for (int gear = 0; gear < 2; gear++) begin
-      expect_write((gear == 0 ? ADDR_GEAR_ACQ : ADDR_GEAR_TRK) + 12'd20, good_bound, 1'b0);
-      expect_write((gear == 0 ? ADDR_GEAR_ACQ : ADDR_GEAR_TRK) + 12'd24, bad_bound, 1'b0);
+      expect_write((gear == 0 ? ADDR_GEAR_ACQ : ADDR_GEAR_TRK) + 12'd20, tone_good_bound(), 1'b0);
+      expect_write((gear == 0 ? ADDR_GEAR_ACQ : ADDR_GEAR_TRK) + 12'd24, tone_bad_bound(), 1'b0);
     end
     expect_write(ADDR_QUAL, (qual_reset_word() & 32'h0000_ffff) | (32'd6 << 16), 1'b0);
     expect_write(ADDR_IRQ_ENABLE, 32'(1) << CAUSE_REVERT, 1'b0);
     enable_adaptation();
     source = front_stream;
+  endtask
 
-    // armed in tracking
+  task automatic arm_in_tracking();
+    bit        reached;
+    bit [31:0] status;
+    longint    reverts;
     run_to_tracking(60, reached);
     require(reached, "the gear never reached tracking");
     for (int block = 0; block < 40; block++) begin
@@ -933,7 +933,19 @@
     end
     require(status[STATUS_ARMED] && status[STATUS_GEAR], "the guard never armed in tracking");
     read_counter(COUNT_REVERTS, reverts);
-    require(reverts == 0, "a revert before the front end changed");
+    require(reverts == 0, "a revert before the input changed");
+  endtask
+
+  task automatic test_revert();
+    int        n;
+    bit [31:0] status;
+    bit [31:0] causes;
+    longint    reverts;
+    bit        reverted;
+    n = conv_block_log2();
+    watchdog_limit = 140 * longint'((1 << n) + GUARD_BEATS + LEAD) * 2 + 50_000;
+    tone_guard_setup(n);
+    arm_in_tracking();
 
     // a larger image: the active bank is now bad
     default_branches(front, 0.14, 7.0);
@@ -946,9 +958,9 @@
         compare_bank("shadow bank after a revert, against the last-good bank", u_dut.last_good,
                      u_dut.shadow);
         read_status(status);
-        require(!status[STATUS_GEAR] && !status[STATUS_ARMED] && status[11:8] == 0,
+        require(!status[STATUS_GEAR] && status[STATUS_ARMED] && status[11:8] == 0,
                 $sformatf("STATUS 0x%08h after a revert, %s", status,
-                          "acquisition, not armed and no bad run expected"));
+                          "acquisition, still armed and no bad run expected"));
         read_reg(ADDR_IRQ_STATUS, causes);
         require(causes[CAUSE_REVERT], "the REVERT cause is not set after a revert");
         require(irq === 1'b1, "irq low with the REVERT cause set and enabled");
@@ -957,6 +969,144 @@
     read_counter(COUNT_REVERTS, reverts);
     $display("revert: %0d reverts", reverts);
     require(reverted && reverts >= 1, "the guard never reverted");
+  endtask
+
+  // ==========================================================================
+  // revert_repeat: a weak tone near the mirror keeps every block bad
+  // ==========================================================================
+
+  // The weak tone at -0.11 + delta looks like an image whose phase turns by
+  // about a third of a cycle a block, which no bank can follow, so every
+  // block stays bad and the taps would wander far from the last-good bank.
+  task automatic test_revert_repeat();
+    int            n;
+    int            blocks;
+    int            settle;
+    int            period;
+    int            revert_count;
+    int            bad_run;
+    int            bad_blocks;
+    int            reverts;
+    int            good_blocks;
+    int            stretch;
+    bit [31:0]     status;
+    bit [31:0]     verdict;
+    bit [31:0]     metric;
+    bit [3:0]      reasons;
+    bit            judged;
+    bit            bad;
+    bit            armed_lost;
+    bit            returned;
+    chg_iqc_bank_t held;
+    real           held_db;
+    real           bank_db;
+    real           worst_db;
+    real           end_db;
+    longint        count_before;
+    longint        count_after;
+    n      = conv_block_log2();
+    blocks = conv_blocks(40);
+    settle = 8;
+    watchdog_limit = longint'(blocks + settle + 100) * ((1 << n) + GUARD_BEATS + LEAD) * 2 +
+                     50_000;
+    tone_guard_setup(n);
+    arm_in_tracking();
+    wait_results(16);
+    held         = u_dut.last_good;
+    held_db      = bank_image_db(held, 0.11);
+    revert_count = int'(qual_reset_word() >> 12) & 15;
+
+    // weak tone near the mirror
+    period = ((1 << n) + GUARD_BEATS + LEAD) * S;
+    front.add_tone(-0.11 + 0.3 / real'(period), 0.05);
+    note("weak tone added near -0.11");
+
+    // every revert_count-th bad block reverts, the flag stays armed
+    bad_run     = 0;
+    bad_blocks  = 0;
+    reverts     = 0;
+    good_blocks = 0;
+    stretch     = 0;
+    armed_lost  = 1'b0;
+    returned    = 1'b0;
+    worst_db    = held_db;
+    for (int block = 0; block < blocks + revert_count + 2 && !returned; block++) begin
+      wait_results(1);
+      stretch++;
+      read_reg(ADDR_VERDICT, verdict);
+      read_reg(ADDR_METRIC, metric);
+      read_status(status);
+      reasons  = verdict[3:0];
+      judged   = reasons == 4'b0000 || reasons == 4'b1000;
+      bad      = judged && metric > tone_bad_bound();
+      bank_db  = bank_image_db(u_dut.active, 0.11);
+      worst_db = (bank_db > worst_db) ? bank_db : worst_db;
+      good_blocks += verdict[VERDICT_GOOD];
+      bad_blocks  += bad;
+      if (!status[STATUS_ARMED] && !armed_lost) begin
+        armed_lost = 1'b1;
+        report($sformatf("test %s: ARMED cleared after block %0d of the weak tone (VERDICT 0x%04h)",
+                         test_name, block, verdict[15:0]));
+      end
+      require(verdict[VERDICT_REVERT] == (bad && bad_run + 1 >= revert_count),
+              $sformatf("block %0d of the weak tone: REVERT %0d with %0d bad blocks before it, %s",
+                        block, verdict[VERDICT_REVERT], bad_run, bad ? "bad" : "not bad"));
+      if (verdict[VERDICT_REVERT]) bad_run = 0;
+      else if (judged) bad_run = bad ? bad_run + 1 : 0;
+      if (bad_run > 15) bad_run = 15;
+      require(int'(status[11:8]) == bad_run,
+              $sformatf("block %0d of the weak tone: BAD_RUN %0d, %0d expected", block,
+                        status[11:8], bad_run));
+      if (!verdict[VERDICT_REVERT]) continue;
+
+      // each revert reloads the bank held before the weak tone
+      reverts++;
+      compare_bank("shadow bank after a revert, against the held last-good bank", held,
+                   u_dut.shadow);
+      compare_bank("last-good bank at a revert", held, u_dut.last_good);
+      if (block >= blocks) begin
+        front.clear_signal();
+        front.add_tone(0.11, 0.5);
+        note("weak tone removed at a revert's results");
+        returned = 1'b1;
+      end
+      wait_block_start();
+      wait_cycles(2);
+      compare_bank("active bank after a revert, against the held last-good bank", held,
+                   u_dut.active);
+    end
+    require(returned, $sformatf("no revert within %0d blocks after %0d blocks of the weak tone",
+                                revert_count + 2, blocks));
+    if (!returned) begin
+      front.clear_signal();
+      front.add_tone(0.11, 0.5);
+      note("weak tone removed");
+      wait_block_start();
+      wait_cycles(2);
+      compare_bank("active bank when the weak tone ended, against the held last-good bank", held,
+                   u_dut.active);
+    end
+
+    // the wanted tone alone again
+    read_counter(COUNT_REVERTS, count_before);
+    wait_results(settle);
+    end_db = bank_image_db(u_dut.active, 0.11);
+    read_status(status);
+    read_counter(COUNT_REVERTS, count_after);
+    $display("revert_repeat: %0d blocks of the weak tone, %0d bad, %0d reverts, %0d good",
+             stretch, bad_blocks, reverts, good_blocks);
+    $display("revert_repeat: image at 0.11 of the last-good bank %s, worst bank %s, %s %s",
+             db_text(held_db), db_text(worst_db), db_text(end_db),
+             $sformatf("%0d blocks after the weak tone", settle));
+    require(reverts >= bad_blocks / revert_count - 1 && reverts >= 2,
+            $sformatf("%0d reverts over %0d bad blocks", reverts, bad_blocks));
+    require(good_blocks == 0, $sformatf("%0d good blocks with the weak tone", good_blocks));
+    require(status[STATUS_ARMED], "ARMED clear after the weak tone ended");
+    require(count_after == count_before,
+            $sformatf("%0d reverts after the weak tone ended", count_after - count_before));
+    require(end_db <= held_db + 1.0,
+            $sformatf("image at 0.11 %s after the weak tone, the last-good bank gave %s",
+                      db_text(end_db), db_text(held_db)));
   endtask
 
   // ==========================================================================

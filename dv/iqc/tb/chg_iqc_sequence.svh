@@ -324,7 +324,6 @@
     result.count    = seq_count;
     if (result.revert) begin
       result.bad_run  = 0;
-      result.armed    = 1'b0;
       result.new_gear = 1'b0;
       result.count    = 0;
     end else begin

@@ -1565,6 +1565,7 @@ module chg_iqc_tb #(
       "restart_results": test_restart_results();
       "reset_conv":    test_reset_conv();
       "revert":        test_revert();
+      "revert_repeat": test_revert_repeat();
       "sym_switch":    test_sym_switch();
       default:         report($sformatf("unknown test %s", name));
     endcase

@@ -291,6 +291,8 @@ module chg_iqc_seq_tb #(
   int     taps_seen[2];
   int     offsets_only;
   int     reverts;
+  int     reverts_again;
+  bit     reverted;
   int     goods;
   int     bads;
   int     gear_ups;
@@ -384,6 +386,7 @@ module chg_iqc_seq_tb #(
   endfunction
 
   function automatic void mirror_reset();
+    reverted = 1'b0;
     for (int f = 0; f < MAX_FIELDS; f++) begin
       m_active[f] = 0;
       m_shadow[f] = 0;
@@ -561,6 +564,7 @@ module chg_iqc_seq_tb #(
       engine_now[ENGINE_BAD_RUN]  = 0;
       engine_next[ENGINE_ARMED]   = 0;
       engine_next[ENGINE_BAD_RUN] = 0;
+      reverted                    = 1'b0;
       commits++;
       if (seq_active)
         commits_in_sequence++;
@@ -1034,6 +1038,15 @@ module chg_iqc_seq_tb #(
     bads         += exp_outcome[OUT_BAD];
     gear_ups     += exp_outcome[OUT_NEW_GEAR] > exp_outcome[OUT_GEAR];
     gear_downs   += exp_outcome[OUT_NEW_GEAR] < exp_outcome[OUT_GEAR];
+
+    // a revert with no good block, commit or reset since the previous one
+    if (exp_outcome[OUT_REVERT]) begin
+      reverts_again += reverted;
+      reverted       = 1'b1;
+    end else if (exp_outcome[OUT_GOOD]) begin
+      reverted = 1'b0;
+    end
+
     if (exp_outcome[OUT_WRITE])
       for (int f = 0; f < F; f++) begin
         int cls = class_of(f);
@@ -1086,10 +1099,11 @@ module chg_iqc_seq_tb #(
     repeat (4) tick();
 
     coverage = $sformatf({"reasons %0d %0d %0d %0d qualified %0d taps magnitude %0d sign %0d",
-                          " offsets only %0d good %0d bad %0d (%0d improper) reverts %0d gear up %0d down %0d"},
+                          " offsets only %0d good %0d bad %0d (%0d improper) reverts %0d (%0d again)",
+                          " gear up %0d down %0d"},
                          reason_seen[0], reason_seen[1], reason_seen[2], reason_seen[3], qualified,
                          taps_seen[1], taps_seen[0], offsets_only, goods, bads, improper_bad, reverts,
-                         gear_ups, gear_downs);
+                         reverts_again, gear_ups, gear_downs);
     $display("coverage: %s", coverage);
     $display("coverage: clamp hits %0d commits %0d (%0d in a sequence) swaps %0d software writes %0d engine writes %0d",
              clamp_hits, commits, commits_in_sequence, swaps, sw_writes, eng_writes);
@@ -1101,7 +1115,8 @@ module chg_iqc_seq_tb #(
                seed_name, sequences);
     else if (taps_seen[0] == 0 || taps_seen[1] == 0 || offsets_only == 0)
       $display("FAIL chg_iqc_seq_tb seed %s: an update form never ran", seed_name);
-    else if (goods == 0 || reverts == 0 || gear_ups == 0 || gear_downs == 0 || improper_bad == 0)
+    else if (goods == 0 || reverts == 0 || reverts_again == 0 || gear_ups == 0 || gear_downs == 0 ||
+             improper_bad == 0)
       $display("FAIL chg_iqc_seq_tb seed %s: a guard outcome never happened", seed_name);
     else if (clamp_hits == 0 || commits_in_sequence == 0 || swaps == 0)
       $display("FAIL chg_iqc_seq_tb seed %s: clamps, commits or swaps not exercised", seed_name);
