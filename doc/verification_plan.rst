@@ -81,7 +81,7 @@ top tests        ``make top-test``        yes  ``regress.list``, 203 runs on six
                                                178 pass and 25 known failures
 Verilator tests  ``make verilator-test``  yes  ``verilator.list``, 15 top and 4 unit runs
 elaboration      ``make elab``            yes  synthesis elaboration check, six builds
-mutants          ``make mutants``         yes  46 rows, 42 killed, four proved
+mutants          ``make mutants``         yes  48 rows, 44 killed, four proved
                                                equivalent, none waived
 formal           ``make formal``          yes  three proofs, seven tasks (section 5)
 algorithm gate   ``make gate``            no   results in design specification section 9.2
@@ -111,8 +111,8 @@ design ``make long-test`` passed 220 of the 228 runs of ``long.list``, the
 eight listed runs failing, and its two runs of 2^25 words in tracking held
 the all-lane mean of every field within 0.5 LSB in sign and magnitude mode.
 
-The table holds 46 rows, 23 of them in control logic. Ten rows left it
-because their lines are gone: M09, M14, M18, M19, M22 and M32 (the step rule,
+The table holds 48 rows, 23 of them in control logic. Eight rows left it
+because their lines are gone: M09, M18, M19 and M32 (the step rule,
 rewritten in ``chg_adapt_step.sv`` without D), M24, M25 and M27 (the pass 1
 steps and the cross sums that the error former no longer has) and M43 (the
 skew floor of the first form of e_s). Twelve rows were drawn in their place,
@@ -122,9 +122,9 @@ hobby). Twelve more, M45 to M56, were drawn over the lines of the statistics,
 the error former and the adaptation changed by the revised bandwidth
 estimate (seeds osprey, harrier and peregrine), four in each and half of
 them in control logic. M47 and M49 reach a line that only the two-lane and
-four-lane builds build, so they run on b2w8c14 and b4w14c20. The rows below
-survive their tests and are proved equivalent to the RTL for the reasons
-given.
+four-lane builds build, so they run on b2w8c14 and b4w14c20. M55 applies the
+same fault as M22 to the same line. The rows below survive their tests and
+are proved equivalent to the RTL for the reasons given.
 
 =====  ========================  ====================================================
 Row    File                      Reason no test can kill it
@@ -146,7 +146,7 @@ whose waiver begins with "equivalent", it then runs eqy with the SymbiYosys
 strategy on the module that holds the line (M54 on ``chg_adapt``, which
 encloses it), the original against the mutated copy at the default build,
 with one partition per net, and only a PASS marks the row proved. The last
-run of the final design (``make ci``) killed 42 of the 46 rows and proved
+run of the final design (``make ci``) killed 44 of the 48 rows and proved
 M10, M37, M38 and M54 equivalent, so no row is waived. The same proof step
 fails on M03 and M44, which are not equivalent.
 
