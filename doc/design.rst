@@ -560,7 +560,8 @@ aborted     the snapshot's aborted flag is set
 low power   P <= 0, or L(P) - n < LOW_POWER (signed)
 clipping    clip_count > CLIP_LIMIT
 degenerate  T - abs(Q) < (T >>> DEGEN_SHIFT) for (T, Q) = (sum of power[m],
-            sum of lag[m]) or (T, Q) = (sum of pw[m], sum of lg[m])
+            sum of lag[m]) or (T, Q) = (sum of pw[m], sum of lg[m]), or
+            sum of pw[m] < (sum of power[m] >>> DC_SHIFT)
 coherent    for some lane, a = alt[m] is nonzero and
             2*L(abs(a)) >= n + L(P_raw) - COH_SHIFT, or the spread
             r = max(raw[m]) - min(raw[m]) is nonzero,
@@ -573,12 +574,16 @@ When P_raw is zero the block is frozen for low power and the coherent test
 is false. The degenerate test catches DC and single tones at multiples of
 fs/(2*LANES). For a tone at a distance d from such a multiple, in units of
 the full rate, the lag sums are cos(2*pi*LANES*d) times the power sums, so
-the test freezes tones with abs(d) < acos(1 - 2^-DEGEN_SHIFT) /
+the lag conditions freeze tones with abs(d) < acos(1 - 2^-DEGEN_SHIFT) /
 (2*pi*LANES). DEGEN_SHIFT resets to 18 - 2*log2(LANES) (16, 14, 12 and 10 at
 2, 4, 8 and 16 lanes), which sets that band to +-0.00044 of the full rate on
-every build. Noise on the input narrows the band, and DC is frozen while it
-lies more than 3.01 * DEGEN_SHIFT dB above the rest of the input (36.1 dB at
-eight lanes). The coherent test catches such tones mixed with other signals:
+every build. Noise on the input narrows the band. The last condition holds
+when the lane means carry all but 2^-DC_SHIFT of the block power. DC_SHIFT
+is fixed at 6, so DC and the DC aliases (tones at fs/LANES and its
+multiples) are frozen on every build while they lie more than 18 dB above
+the rest of the input. A tone near a multiple passes through many cycles of
+its beat within a block, its lane means stay small, and only the lag
+conditions can freeze it. The coherent test catches such tones mixed with other signals:
 each lane then sees a DC (even multiples) or an alternating sequence (odd
 multiples) on top of its noise, which the lag test cannot separate. No test
 catches input whose components lie on each other's interleaving images

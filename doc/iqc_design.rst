@@ -294,10 +294,11 @@ sequence runs:
    revert    = armed and bad and REVERT_COUNT != 0 and bad_run + 1 >= REVERT_COUNT
    good      = qualified and not revert and metric <= GOOD_BOUND
    taps move    = qualified and not revert
-   offsets move = not disabled and not clipping and not revert
+   offsets move = not disabled and not clipping
 
 After the block: a revert clears the bad run, returns the gear to
-acquisition and clears the update count. Otherwise a judged block sets the
+acquisition and clears the update count. The metric does not observe the
+offsets, so a revert reloads only the taps and the offsets keep tracking. Otherwise a judged block sets the
 bad run to bad_run + 1 (saturating at 15) when bad and to zero when not, and
 a good block sets the armed flag. A block frozen only as improper is judged
 because a bank that has run away (a tap near 0.09 at the default
@@ -388,7 +389,9 @@ A field that does not move keeps its active value and its step state.
 At the end of the sequence:
 
 * a good block copies the active bank to the last-good bank,
-* a revert copies the last-good bank to the shadow bank and requests a swap,
+* a revert copies the taps of the last-good bank to the shadow bank, gives
+  the shadow offsets their new values when offsets move (their active values
+  otherwise) and requests a swap,
 * otherwise, when taps or offsets move, the shadow bank takes the new values
   of every field (fields that do not move keep their active values) and a swap
   is requested,
