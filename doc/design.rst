@@ -423,7 +423,7 @@ product:
 
 .. code-block:: text
 
-   a_S    = abs(w_1(S)) + abs(w_d(S))                (WW bits, unsigned)
+   a_S    = abs(w_1(S)) + abs(w_f(S))                (WW bits, unsigned)
    s_row  = trunc(a_S * a_S, EF) << 3                (HW bits, unsigned)
 
 The freeze test of section 5.3.3 needs E(G, G, 0), E(G, B, 0) and E(B, B, 0)
@@ -672,7 +672,7 @@ Pass 2 forms the errors of lanes 0 to LANES-1 in order.
    h   = norm(pw[m+1] - pw[m-1])
    t   = sat(trunc(R0 * s - ((R1 * h) >>> 1), EF))
    f   = norm(fr[m] - fr[m-d])
-   e_s = sat(trunc(w_1(S) * t, EF) + trunc(w_d(S) * f, EF))
+   e_s = sat(trunc(w_1(S) * t, EF) + trunc(w_f(S) * f, EF))
    u   = norm(pr[m] + pr[m-1] - 2 * A_pair)
    v   = norm(fr[m] + fr[m-d] - 2 * A_far)
    e_b = sat_GW(trunc(b_P * e_g, EF) + trunc(b_1 * u, EF) + trunc(b_d * v, EF))
@@ -689,8 +689,19 @@ the pair term of e_s is weighted, so the pair term is R0 times that of the
 gradient. With two lanes both neighbours are one lane, h is zero and m - d
 is m, so f is zero.
 
+The far term of e_s is weighted by w_f(S), which is w_d(S) at sixteen lanes
+and zero on the other builds. On noise the far differences carry 15 to 19
+times the block noise of t (noise over 0.02 to 0.08 at eight lanes, blocks of
+2^14 words) and observe the skew no better, so with the far term S was still
+converging after 2^21 words at the top of the level range. The pair term
+sees the smoothest skew pattern with 0.59 of the weight of the alternating
+one at eight lanes and 2 at four lanes, but with 0.15 at sixteen lanes, which
+need the far term. The B weights of section 5.3.6 keep w_d(S) on every
+build.
+
 Each lane takes seven multiplies of WW by EW bits (R0 * s, R1 * h, the two
-terms of e_s and the three of e_b). R0 * s and R1 * h must be formed before
+terms of e_s and the three of e_b), the far term of e_s by a zero weight
+below sixteen lanes. R0 * s and R1 * h must be formed before
 w_1(S) * t, so t adds one multiply to the depth of the lane's error. The
 errors are streamed whether or not the block qualified, with ``last`` set on
 lane LANES-1. e_k, e_g, t and e_s are EW bits wide and e_b is GW bits wide.
@@ -927,6 +938,27 @@ metric stays above REVERT_BOUND the guard therefore reverts after every
 REVERT_COUNT bad blocks, which holds the bank near the last-good bank. The
 bad run is cleared at reset, at a revert and when a commit lands. The
 last-good bank resets to the reset coefficients.
+
+The reset bounds are LANES << (EF - 3) for GOOD_BOUND and LANES << (EF - 2)
+for REVERT_BOUND in both gears, 0.125 and 0.25 in units of LANES << EF, the
+mean over the lanes of the summed errors. They were set from the metric of
+the C model in closed loop on the cases of ``make targets`` with the reset
+settings. In steady state the metric is the block noise of the errors. The
+tracking blocks from 2^21 words on reach at most 0.096 (b2w8c14 on noise over
+0.02 to 0.08, where quantization noise dominates) and below 0.05 on every
+other case. The largest acquisition block from reset is 0.107, and no four
+consecutive acquisition blocks of the targets and of 32 cases of the gate
+list exceed 0.087. GOOD_BOUND therefore lies above every steady tracking
+block, so the last-good bank follows the active bank in steady state, and
+REVERT_BOUND lies above four consecutive acquisition blocks, so acquisition
+from reset is not reverted. A real divergence lies well above REVERT_BOUND.
+Every block of two tones on each other's interleaving images (0.20 and 0.30
+of the full rate at 0.3 of full scale rms each) after convergence on noise
+lies between 1.56 and 5.9 on every build in either mode, and above 0.6 with
+the tones 12 dB below the noise. A step of the lane gains to 1.25 and 0.75
+in blocks of 2^10 words gives 0.44 to 0.81. The bounds assume the reset
+block lengths. Block noise grows as the square root of the ratio of the
+lengths, so shorter blocks need a higher GOOD_BOUND.
 
 8. Banks and ownership
 ======================
@@ -1646,10 +1678,6 @@ the test results those of ``make test`` and ``make long-test``.
   build where they run, because G, K or B of a
   lane end away from their least-squares values, for the reason of the first
   item.
-* The guard metric holds e_b and the revised e_s, which are larger than the
-  former errors, and the reset GOOD_BOUND (LANES << (C - 1)) was set for the
-  former ones, so on wideband noise the last-good bank is seldom written.
-  The guard bounds were not changed and not measured again.
 * The routed netlist of the default build is proved equal to the RTL with
   the equivalence checker's control rule off (``make pnr``), because with
   the rule on the checker finds no partner in the RTL for the output flop of

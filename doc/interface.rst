@@ -334,7 +334,7 @@ Offset  Bits     Field         ACQ reset  TRK reset  Use
 0x10    4:0      Q_MIN         2          0          step bounds of B
 0x10    12:8     Q_MAX         11         3
 0x10    20:16    Q_INIT        7          3
-0x14    31:0     GOOD_BOUND    L<<(C-1)   L<<(C-1)   guard metric bound
+0x14    31:0     GOOD_BOUND    L<<(C+1)   L<<(C+1)   guard metric bound
 0x18    31:0     REVERT_BOUND  L<<(C+2)   L<<(C+2)   guard metric bound
 0x1C    4:0      SHIFT_MIN     1          2          magnitude-mode shift of K
 0x1C    7:5      SHIFT_SPAN    3          0
