@@ -866,7 +866,7 @@ static void run_sequence(const struct dims *d, const struct sums *sums, const st
                      eng->bad_run + 1 >= cfg->qual.revert_count;
     out->good      = out->qualified && !out->revert && out->metric <= g->good_bound;
     out->taps      = out->qualified && !out->revert;
-    out->offsets   = !disabled && !clipping && !out->revert;
+    out->offsets   = !disabled && !clipping;
 
     /* field errors */
     tap_shift   = (row_bound > 0 ? lead_one(row_bound) : 0) - d->coef_w;
@@ -892,8 +892,8 @@ static void run_sequence(const struct dims *d, const struct sums *sums, const st
     /* guard state */
     out->new_gear = eng->gear;
 
-    /* A revert keeps the armed flag, because the last-good bank it reloads
-     * comes from a good block. Only reset and a commit disarm. */
+    /* A revert keeps the armed flag, because the last-good taps it reloads
+     * come from a good block. Only reset and a commit disarm. */
     if (out->revert) {
         eng->bad_run  = 0;
         eng->updates  = 0;
@@ -1698,7 +1698,12 @@ int chg_iqc_model_cycle(chg_iqc_model_t *model, const chg_iqc_beat_in_t *in, con
         if (result.keep_good)
             memcpy(m->good, active_before, sizeof m->good);
         if (result.revert) {
-            memcpy(m->shadow, good_before, sizeof m->shadow);
+            int f;
+
+            /* The metric does not see the offsets, so a revert reloads only
+             * the taps and the offsets go on tracking. */
+            for (f = 0; f < MAX_FIELDS; f++)
+                m->shadow[f] = class_of(f) == CLASS_OFFSET ? result.value[f] : good_before[f];
             shadow_written = 1;
         } else if (result.write) {
             memcpy(m->shadow, result.value, sizeof m->shadow);

@@ -64,11 +64,14 @@ enum {
 #define STATUS_OWNS       0x01u
 #define STATUS_PENDING    0x02u
 #define STATUS_COMMIT     0x04u
+#define STATUS_ARMED      0x10u
 #define STATUS_ENABLED    0x20u
 #define STATUS_BUSY       0x40u
 
 #define COUNT_BLOCKS      0
+#define COUNT_OFFSETS     2
 #define COUNT_ABORTED     7
+#define COUNT_REVERTS     9
 #define COUNT_SWAPS       10
 #define COUNT_OVERRANGE   11
 
@@ -779,6 +782,7 @@ static void test_known_block(void)
     static const int       block6[6]  = {610, -305, -240, -95, -125, -32};
     static const int       active[6]  = {100, -50, 10, -20, 0, 5};
     static const int       improper[6] = {610, -305, 10, -20, 0, 5};
+    static const int       reverted[6] = {-411, -178, 10, -20, 0, 5};
     chg_iqc_cfg_t          cfg = CFG_SMALLEST;
     struct block_case      c;
     int                    f;
@@ -822,10 +826,10 @@ static void test_known_block(void)
     c.qual = (c.qual & ~0xF000) | (1 << 12);
     c.gear_words[6] = 1000;
     case_run(&c, cfg, 1, 1, 0);
-    CHECK(c.outcome[OUT_REVERT] && c.outcome[OUT_BAD] && !c.outcome[OUT_TAPS] && !c.outcome[OUT_OFFSETS] &&
+    CHECK(c.outcome[OUT_REVERT] && c.outcome[OUT_BAD] && !c.outcome[OUT_TAPS] && c.outcome[OUT_OFFSETS] &&
           !c.outcome[OUT_GOOD] && c.outcome[OUT_SWAP] && !c.outcome[OUT_WRITE], "revert decision");
     CHECK(c.engine[1] == 1 && c.engine[2] == 0 && c.engine[3] == 0, "guard after a revert");
-    check_values(&c, active, 6, "revert leaves the values");
+    check_values(&c, reverted, 6, "a revert moves the offsets only");
     CHECK(c.outcome[OUT_NEW_GEAR] == 0 && c.outcome[OUT_GEAR] == 0, "revert in acquisition");
     for (f = 0; f < 6; f++)
         CHECK(c.engine[ENGINE_Q + f] == 0 && c.engine[ENGINE_LAST + f] == 0 && c.engine[ENGINE_RUN + f] == 0,
@@ -841,10 +845,10 @@ static void test_known_block(void)
     CHECK(c.engine[1] == 1 && c.engine[2] == 1 && c.engine[3] == 1, "guard after one bad block");
     check_values(&c, block1, 6, "first bad block after a revert");
     case_run(&c, cfg, 1, 1, 0);
-    CHECK(c.outcome[OUT_REVERT] && c.outcome[OUT_BAD] && !c.outcome[OUT_TAPS] && c.outcome[OUT_SWAP] &&
-          !c.outcome[OUT_WRITE], "second revert");
+    CHECK(c.outcome[OUT_REVERT] && c.outcome[OUT_BAD] && !c.outcome[OUT_TAPS] && c.outcome[OUT_OFFSETS] &&
+          c.outcome[OUT_SWAP] && !c.outcome[OUT_WRITE], "second revert");
     CHECK(c.engine[1] == 1 && c.engine[2] == 0 && c.engine[3] == 0, "guard after the second revert");
-    check_values(&c, active, 6, "second revert leaves the values");
+    check_values(&c, improper, 6, "second revert moves the offsets only");
 
     /* block 6: disarmed as by a commit, bad but no revert; ACQ_UPDATES 1 moves the gear */
     c.engine[1] = 0;
@@ -902,8 +906,9 @@ static void test_known_block(void)
     c.qual = (c.qual & ~0xF000) | (1 << 12);
     c.gear_words[6] = 1000;
     case_run(&c, cfg, 1, 1, 0);
-    CHECK(c.outcome[OUT_JUDGED] && c.outcome[OUT_BAD] && c.outcome[OUT_REVERT] && !c.outcome[OUT_OFFSETS],
-          "improper-only block judged for the revert");
+    CHECK(c.outcome[OUT_JUDGED] && c.outcome[OUT_BAD] && c.outcome[OUT_REVERT] && c.outcome[OUT_OFFSETS] &&
+          !c.outcome[OUT_TAPS], "improper-only block judged for the revert");
+    check_values(&c, improper, 6, "the offsets track through an improper-only revert");
 
     /* low power and improper together are not judged */
     c.engine[1] = 1;
@@ -1195,6 +1200,114 @@ static void test_restart(void)
 }
 
 /* ============================================================================
+ * Offsets through a revert
+ * ============================================================================ */
+
+static long long stat_word_pair(struct bench *b, uint32_t addr)
+{
+    return (long long)(((uint64_t)peek(b, addr + 4u) << 32) | peek(b, addr));
+}
+
+static int sign_of(long long x)
+{
+    return (x > 0) - (x < 0);
+}
+
+/* offset step in magnitude mode, with M = F_D and acquisition bounds 0 .. 3 */
+static int offset_after(int active, int good, long long error, int last_sign)
+{
+    int       s = sign_of(error);
+    int       q = last_sign != 0 && s != last_sign ? 1 : 0;
+    long long inc;
+    long long value;
+    long long gap;
+
+    if (s == 0)
+        return active;
+    inc = error >= 0 ? error >> q : -((-error) >> q);
+    if (inc > 8191)
+        inc = 8191;
+    if (inc < -8192)
+        inc = -8192;
+    value = active + inc;
+    gap   = value - good;
+    value -= sign_of(gap) * ((gap < 0 ? -gap : gap) >> 8);
+    return (int)(value > 2047 ? 2047 : value < -2048 ? -2048 : value);
+}
+
+static void test_revert_offsets(void)
+{
+    static const int  bank[6] = {0, 0, 200, -120, -80, 40};
+    static const int  wave[8] = {100, 71, 0, -71, -100, -71, 0, 71};
+    const int         block   = 1 + 256 + 128;
+    struct bench      b;
+    long long         sum;
+    int               last_sign[2];
+    int               active[6];
+    int               good[6];
+    uint32_t          verdict;
+    int               k;
+    int               f;
+
+    bench_open(&b, CFG_SMALLEST);
+    reg_write(&b, ADDR_GEAR_ACQ, 8u | (3u << 8) | (8u << 16));
+    reg_write(&b, ADDR_QUAL, (peek(&b, ADDR_QUAL) & ~0xF000u) | (1u << 12));
+    reg_write(&b, ADDR_CTRL, CTRL_ENABLE | CTRL_MAGNITUDE);
+    for (f = 0; f < 6; f++)
+        reg_write(&b, ADDR_BANK_SHADOW + 4u * (uint32_t)f, (uint32_t)bank[f]);
+    reg_write(&b, ADDR_CTRL, CTRL_ENABLE | CTRL_MAGNITUDE | CTRL_COMMIT);
+    idle(&b, 1);
+
+    /* block 0: proper tone at fs/8, good, arms the guard */
+    for (k = 0; k < block; k++) {
+        chg_iqc_beat_in_t beat = one_sample(wave[k % 8], wave[(k + 6) % 8], 0u);
+
+        tick(&b, &beat, NULL);
+    }
+    verdict = peek(&b, ADDR_VERDICT);
+    CHECK((verdict & 0x2F0Fu) == 0x2700u, "block 0 not good and qualified: VERDICT 0x%X", verdict);
+    CHECK(peek(&b, ADDR_STATUS) & STATUS_ARMED, "guard not armed after a good block");
+    for (k = 0; k < 2; k++)
+        last_sign[k] = sign_of(stat_word_pair(&b, ADDR_STAT_BLOCK + 8u * (uint32_t)k));
+
+    /* block 1: real tone with offsets of 3 and -2 LSB, improper only and bad */
+    for (k = 0; k < 1 + 256 + 100; k++) {
+        chg_iqc_beat_in_t beat = one_sample(wave[k % 8] + 3, -2, 0u);
+
+        tick(&b, &beat, NULL);
+    }
+    verdict = peek(&b, ADDR_VERDICT);
+    CHECK((verdict & 0x2F0Fu) == 0x2A08u, "block 1 not an improper-only revert with offsets: VERDICT 0x%X",
+          verdict);
+    CHECK(peek(&b, ADDR_COUNTERS + 4u * COUNT_OFFSETS) == 1u &&
+          peek(&b, ADDR_COUNTERS + 4u * COUNT_REVERTS) == 1u, "OFFSET_UPDATES or REVERTS miscounted");
+    CHECK(peek(&b, ADDR_STATUS) & STATUS_PENDING, "revert requested no swap");
+    for (f = 0; f < 6; f++) {
+        active[f] = (int)peek(&b, ADDR_BANK_ACTIVE + 4u * (uint32_t)f);
+        good[f]   = (int)peek(&b, ADDR_BANK_GOOD + 4u * (uint32_t)f);
+        CHECK(good[f] == bank[f], "last-good field %d is %d, expected the loaded %d", f, good[f], bank[f]);
+    }
+    CHECK(memcmp(active + 2, good + 2, 4 * sizeof(int)) != 0, "block 0 left the taps at the last-good bank");
+
+    /* taps from the last-good bank, offsets stepped from the active bank */
+    for (k = 0; k < 2; k++) {
+        int expect;
+
+        sum    = stat_word_pair(&b, ADDR_STAT_BLOCK + 8u * (uint32_t)k);
+        expect = offset_after(active[k], good[k], sum, last_sign[k]);
+        CHECK((int)peek(&b, ADDR_BANK_SHADOW + 4u * (uint32_t)k) == expect,
+              "shadow offset %d is %d, expected %d", k, (int)peek(&b, ADDR_BANK_SHADOW + 4u * (uint32_t)k),
+              expect);
+        CHECK(expect != active[k], "offset %d did not move (mean sum %lld)", k, sum);
+    }
+    for (f = 2; f < 6; f++)
+        CHECK((int)peek(&b, ADDR_BANK_SHADOW + 4u * (uint32_t)f) == good[f],
+              "shadow tap field %d is %d, expected the last-good %d", f,
+              (int)peek(&b, ADDR_BANK_SHADOW + 4u * (uint32_t)f), good[f]);
+    bench_close(&b);
+}
+
+/* ============================================================================
  * Run
  * ============================================================================ */
 
@@ -1217,6 +1330,7 @@ int main(void)
     test_shifts();
     test_block_timing();
     test_restart();
+    test_revert_offsets();
 
     if (failed == 0 && passed > 0) {
         printf("PASS test_model: %d checks\n", passed);
