@@ -404,6 +404,38 @@ module chg_iqc #(
   a_commit_pending_swap :
   assert property (disable iff (check_off) commit_pending |-> swap_pending)
   else $error("chg_iqc: pending commit without a pending swap");
+
+  // offsets written by the running sequence
+  localparam int FIELD_W = field_bits(CFG);
+
+  logic        [           1:0] check_written;
+  logic signed [CFG.coef_w-1:0] check_d_i;
+  logic signed [CFG.coef_w-1:0] check_d_q;
+  logic                         check_revert_loaded;
+
+  always @(posedge clk) begin
+    if (!core_rst_n || cmd.valid) begin
+      check_written <= '0;
+    end else if (eng_wr.valid && eng_wr.field == FIELD_W'(0)) begin
+      check_written[0] <= 1'b1;
+      check_d_i        <= eng_wr.value;
+    end else if (eng_wr.valid && eng_wr.field == FIELD_W'(1)) begin
+      check_written[1] <= 1'b1;
+      check_d_q        <= eng_wr.value;
+    end
+  end
+
+  assign check_revert_loaded = (shadow.w == last_good.w) && (shadow.d_i == check_d_i)
+      && (shadow.d_q == check_d_q);
+
+  // revert
+  a_revert_offsets_written :
+  assert property (disable iff (check_off) cmd.valid && cmd.revert |-> check_written == 2'b11)
+  else $error("chg_iqc: revert without new offsets from its sequence");
+
+  a_revert_shadow :
+  assert property (disable iff (check_off) cmd.valid && cmd.revert |=> check_revert_loaded)
+  else $error("chg_iqc: revert did not load the last-good taps and the new offsets");
 `endif
 
 endmodule

@@ -128,6 +128,7 @@ module chg_iqc_adapt #(
   logic        [   Q_W-1:0]            q_min;
   logic        [   Q_W-1:0]            q_max;
   logic                                err_moving;
+  logic                                err_writes;
   logic                                err_zero;
   logic                                err_neg;
   logic                                update;
@@ -154,10 +155,14 @@ module chg_iqc_adapt #(
       q_min = win_cfg.gears[dec.gear].sign_step[err_tap].q_min;
       q_max = win_cfg.gears[dec.gear].sign_step[err_tap].q_max;
     end
-    err_moving = (err_tap ? dec.taps : dec.offsets) && !dec.revert;
+    err_moving = err_tap ? dec.taps : dec.offsets;
     err_zero   = (err_in.error == '0);
     err_neg    = err_in.error[ERR_W-1];
     update     = err_in.valid && err_moving && !err_zero;
+
+    // A revert writes only the offsets. Its taps are loaded from the last-good
+    // bank at done, so the shadow never shows the active taps in between.
+    err_writes = moves || (dec.revert && !err_tap);
 
     q_old      = '0;
     run_old    = '0;
@@ -270,7 +275,7 @@ module chg_iqc_adapt #(
       s1_update <= 1'b0;
     end else begin
       s1_valid  <= err_in.valid;
-      s1_write  <= err_in.valid && moves;
+      s1_write  <= err_in.valid && err_writes;
       s1_update <= update;
     end
   end
@@ -704,17 +709,21 @@ module chg_iqc_adapt #(
   else $error("chg_iqc_adapt: done while fields are in flight");
 
   a_revert_alone :
-  assert property (dec.valid && dec.revert |-> !dec.taps && !dec.offsets && !dec.good)
-  else $error("chg_iqc_adapt: revert decided together with a move or a good block");
+  assert property (dec.valid && dec.revert |-> !dec.taps && dec.offsets && !dec.good)
+  else $error("chg_iqc_adapt: revert decided with a tap move, frozen offsets or a good block");
 
   // shadow writes
   a_write_delay :
   assert property (err_in.valid |-> ##DEPTH wr.valid == $past(
-      moves, DEPTH
+      err_writes, DEPTH
   ) && wr.field == $past(
       err_in.field, DEPTH
   ))
   else $error("chg_iqc_adapt: shadow write not at its fixed delay");
+
+  a_revert_writes_offsets :
+  assert property (wr.valid && dec.revert |-> !tap_class(wr.field))
+  else $error("chg_iqc_adapt: revert wrote a tap of the shadow bank");
 
   a_write_from_stream :
   assert property (wr.valid |-> $past(err_in.valid, DEPTH))

@@ -186,7 +186,12 @@ module chg_iqc_bank #(
     end else if (commit) begin
       shadow_fields <= committed;
     end else if (revert) begin
-      shadow_fields <= good_fields;
+      // the offsets keep the values that the sequence wrote
+      for (int field = 0; field < FIELDS; field++) begin
+        if (class_of(field) == CLASS_TAP) begin
+          shadow_fields[field] <= good_fields[field];
+        end
+      end
     end else begin
       for (int field = 0; field < FIELDS; field++) begin
         if (sw_in.valid && sw_in.field == FIELD_W'(field)) begin
@@ -389,6 +394,17 @@ module chg_iqc_bank #(
     return saturated;
   endfunction
 
+  function automatic logic class_equal(field_array_t left, field_array_t right, int cls);
+    logic equal;
+    equal = 1'b1;
+    for (int field = 0; field < FIELDS; field++) begin
+      if (class_of(field) == cls) begin
+        equal &= (left[field] == right[field]);
+      end
+    end
+    return equal;
+  endfunction
+
   // shadow after an edge without a commit or a revert
   function automatic logic shadow_follows(field_array_t result, field_array_t source,
                                           chg_iqc_field_wr_t engine, chg_iqc_field_wr_t software);
@@ -416,11 +432,13 @@ module chg_iqc_bank #(
       check_loaded <= '0;
     end else begin
       check_recent <= {check_recent[0], shadow_write};
-      if (commit || revert) begin
+      if (commit) begin
         check_loaded <= '0;
       end else begin
         for (int field = 0; field < FIELDS; field++) begin
-          if (eng_in.valid && eng_in.field == FIELD_W'(field)) begin
+          if (revert && class_of(field) == CLASS_TAP) begin
+            check_loaded[field] <= 1'b0;
+          end else if (eng_in.valid && eng_in.field == FIELD_W'(field)) begin
             check_loaded[field] <= 1'b0;
           end else if (sw_in.valid && sw_in.field == FIELD_W'(field)) begin
             check_loaded[field] <= 1'b1;
@@ -523,8 +541,20 @@ module chg_iqc_bank #(
   else $error("chg_iqc_bank: last-good bank changed outside a good block or a commit");
 
   a_revert_loads_good :
-  assert property ($past(revert && !commit) |-> shadow_fields == $past(good_fields))
-  else $error("chg_iqc_bank: revert did not load the last-good bank");
+  assert property ($past(
+      revert && !commit
+  ) |-> class_equal(
+      shadow_fields, $past(good_fields), CLASS_TAP
+  ))
+  else $error("chg_iqc_bank: revert did not load the last-good taps");
+
+  a_revert_keeps_offsets :
+  assert property ($past(
+      revert && !commit
+  ) |-> class_equal(
+      shadow_fields, $past(shadow_fields), CLASS_OFFSET
+  ))
+  else $error("chg_iqc_bank: revert changed the shadow offsets");
 
   a_shadow_written :
   assert property ($past(

@@ -73,7 +73,7 @@ module chg_iqc_guard #(
       && run_ahead >= (BAD_RUN_W + 1)'(win_cfg.qual.revert_count);
   assign good         = qualified && !revert && figures.metric <= good_bound;
   assign taps_move    = qualified && !revert;
-  assign offsets_move = !disabled && !clipping && !revert;
+  assign offsets_move = !disabled && !clipping;
 
   // ACQ_UPDATES of zero or below the count moves at the next update
   assign updates_ahead = update_count_t'(updates) + 1'b1;
@@ -207,10 +207,16 @@ module chg_iqc_guard #(
   assert property (done |=> !decision_q.valid)
   else $error("chg_iqc_guard: decision held past done");
 
+  // a judged block is neither disabled nor clipping, so its offsets move
   a_revert_alone :
   assert property (decision_q.valid && decision_q.revert |-> !decision_q.good && !decision_q.taps
-      && !decision_q.offsets && decision_q.new_gear == 1'(GEAR_ACQ) && block_judged_q)
-  else $error("chg_iqc_guard: revert with a move, a good block or tracking");
+      && decision_q.offsets && decision_q.new_gear == 1'(GEAR_ACQ) && block_judged_q)
+  else $error("chg_iqc_guard: revert with a tap move, a good block, frozen offsets or tracking");
+
+  // offsets move through a revert
+  a_offsets_by_reasons :
+  assert property (figures.valid |=> decision_q.offsets == $past(!disabled && !clipping))
+  else $error("chg_iqc_guard: offsets move flag differs from the disabled and clipping reasons");
 
   a_taps_qualified :
   assert property (decision_q.valid && (decision_q.taps || decision_q.good) |-> block_qualified_q

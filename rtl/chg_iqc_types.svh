@@ -89,7 +89,7 @@ typedef struct packed {
   logic valid;
   logic swap;       // request a swap
   logic keep_good;  // last good <= active
-  logic revert;     // shadow <= last good
+  logic revert;     // shadow taps <= last good
 } chg_iqc_bank_cmd_t;
 
 // ----------------------------------------------------------------------------
@@ -127,7 +127,7 @@ typedef struct packed {
   logic valid;
   logic taps;      // taps move
   logic offsets;   // offsets move
-  logic revert;    // the shadow returns to last good
+  logic revert;    // the shadow taps return to last good
   logic good;      // the active bank becomes last good
   logic gear;      // gear of this block's steps
   logic new_gear;  // gear after the block
