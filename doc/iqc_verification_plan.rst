@@ -60,7 +60,7 @@ Target              Run
 ==================  ============================================================
 ``iqc-lint``        Verilator -Wall and slang on the five builds
 ``iqc-test``        model self-test, unit bench on five builds, top-level list
-                    ``dv/tests/cases/iqc_regress.list`` (145 runs)
+                    ``dv/tests/cases/iqc_regress.list`` (151 runs)
 ``iqc-elab``        synthesis read of the whole block on the five builds, no
                     latch, loop, undriven or multiply driven net
 ``iqc-mutants``     the corrector's mutant table (section 4)
@@ -77,8 +77,11 @@ calibration engine.
 ========
 
 The top-level tests are listed in the following table. Each runs on all five
-builds with its own seed name. Each ends with one line starting with PASS or
-FAIL, and every mismatch is an error.
+builds with its own seed name, except revert_offsets, which runs on the
+default, s8w10t4c16 and s1w8t2c12 builds at both REVERT_COUNT values. On 14
+and 16 bits the noise of its short stretch alone moves the output mean by
+more than one LSB. Each ends with one line starting with PASS or FAIL, and
+every mismatch is an error.
 
 ==================  ==============================================================
 Test                Checks
@@ -108,12 +111,18 @@ length_commit       a block-length change and a commit landing mid-block
 restart             restarts in mid-window: aborted count, no sequence
 restart_results     a restart that starts a block right at a block's results
 reset_conv          reset during convergence, convergence again, no revert
-revert              forced error growth with the guard armed: revert, reload, the
-                    guard still armed
+revert              forced error growth with the guard armed: revert, reload of
+                    the last-good taps, the guard still armed
 revert_repeat       a weak tone near the mirror of the wanted tone keeps every
                     block bad: a revert after every REVERT_COUNT bad blocks with
-                    the guard still armed, each reloading the last-good bank,
-                    which is in force when the weak tone ends
+                    the guard still armed, each reloading the last-good taps,
+                    which are in force when the weak tone ends
+revert_offsets      real-valued noise after the guard has armed, with the
+                    front-end offsets moved by 6 LSB, at REVERT_COUNT 4 and 1:
+                    every block improper only and bad, a revert after every
+                    REVERT_COUNT blocks reloading the last-good taps,
+                    OFFSETS_MOVED in every block, output mean below 1 LSB over
+                    the second half
 sym_switch          a correction learned on one-sided noise kept in tracking on
                     symmetric noise
 ==================  ==============================================================

@@ -955,7 +955,7 @@
       wait_results(1);
       if (decision_last.revert) begin
         reverted = 1'b1;
-        compare_bank("shadow bank after a revert, against the last-good bank", u_dut.last_good,
+        compare_taps("shadow taps after a revert, against the last-good bank", u_dut.last_good,
                      u_dut.shadow);
         read_status(status);
         require(!status[STATUS_GEAR] && status[STATUS_ARMED] && status[11:8] == 0,
@@ -1059,9 +1059,9 @@
                         status[11:8], bad_run));
       if (!verdict[VERDICT_REVERT]) continue;
 
-      // each revert reloads the bank held before the weak tone
+      // each revert reloads the taps held before the weak tone
       reverts++;
-      compare_bank("shadow bank after a revert, against the held last-good bank", held,
+      compare_taps("shadow taps after a revert, against the held last-good bank", held,
                    u_dut.shadow);
       compare_bank("last-good bank at a revert", held, u_dut.last_good);
       if (block >= blocks) begin
@@ -1072,7 +1072,7 @@
       end
       wait_block_start();
       wait_cycles(2);
-      compare_bank("active bank after a revert, against the held last-good bank", held,
+      compare_taps("active taps after a revert, against the held last-good bank", held,
                    u_dut.active);
     end
     require(returned, $sformatf("no revert within %0d blocks after %0d blocks of the weak tone",
@@ -1083,7 +1083,7 @@
       note("weak tone removed");
       wait_block_start();
       wait_cycles(2);
-      compare_bank("active bank when the weak tone ended, against the held last-good bank", held,
+      compare_taps("active taps when the weak tone ended, against the held last-good bank", held,
                    u_dut.active);
     end
 
@@ -1107,6 +1107,135 @@
     require(end_db <= held_db + 1.0,
             $sformatf("image at 0.11 %s after the weak tone, the last-good bank gave %s",
                       db_text(end_db), db_text(held_db)));
+  endtask
+
+  // ==========================================================================
+  // revert_offsets: the offsets track while the guard keeps reverting
+  // ==========================================================================
+
+  // Real-valued noise after an armed guard makes every block improper only
+  // and bad, so the guard reverts every REVERT_COUNT blocks. The front end's
+  // offsets move at the switch, and only the taps may go back. The mean is
+  // taken over whole blocks, as a block that starts with stale offsets
+  // carries the whole step.
+  task automatic test_revert_offsets();
+    int            n;
+    int            blocks;
+    int            revert_count;
+    int            bad_run;
+    int            reverts;
+    int            half_from;
+    bit [31:0]     status;
+    bit [31:0]     verdict;
+    bit [31:0]     metric;
+    bit            bad;
+    bit            revert;
+    bit            reached;
+    chg_iqc_bank_t held;
+    real           half_i [$];
+    real           half_q [$];
+    real           mean_i;
+    real           mean_q;
+    real           end_i;
+    real           end_q;
+    real           error_i;
+    real           error_q;
+    n            = conv_block_log2();
+    blocks       = conv_blocks(96);
+    revert_count = 4;
+    void'($value$plusargs("revert_count=%d", revert_count));
+    watchdog_limit = longint'(blocks + 110) * ((1 << n) + GUARD_BEATS + LEAD) * 2 + 50_000;
+
+    // one-sided noise at -10 dBFS until the guard is armed in tracking
+    use_front_end(5, 0.316, 1'b0);
+    wait_live();
+    write_gears(n, n);
+    expect_write(ADDR_QUAL, (qual_reset_word() & ~32'h0000_f000) | (32'(revert_count) << 12), 1'b0);
+    enable_adaptation();
+    source = front_stream;
+    run_to_tracking(60, reached);
+    require(reached, "the gear never reached tracking");
+    for (int block = 0; block < 40; block++) begin
+      read_status(status);
+      if (status[STATUS_ARMED] && status[STATUS_GEAR]) break;
+      wait_results(1);
+    end
+    require(status[STATUS_ARMED] && status[STATUS_GEAR], "the guard never armed in tracking");
+    held = model_bank(ADDR_BANK_GOOD);
+
+    // Real-valued noise at -16 dBFS, offsets moved by 6 LSB. The real part
+    // keeps half the power of the complex noise, hence 0.224 and not 0.158.
+    front.set_noise(0.02, 0.40, 0.224);
+    front.real_valued = 1'b1;
+    front.off_i += 6.0;
+    front.off_q -= 6.0;
+    note("real-valued noise, front-end offsets moved by +6 and -6 LSB");
+    capture_i.delete();
+    capture_q.delete();
+    capture_on = 1'b1;
+
+    // every block improper only and bad, a revert every revert_count blocks
+    bad_run   = int'(status[11:8]);
+    reverts   = 0;
+    half_from = 0;
+    for (int block = 0; block < blocks; block++) begin
+      wait_results(1);
+      read_reg(ADDR_VERDICT, verdict);
+      read_reg(ADDR_METRIC, metric);
+      read_status(status);
+      bad    = metric > gear_reset_word(verdict[VERDICT_GEAR], 6);
+      revert = bad && bad_run + 1 >= revert_count;
+      require(verdict[3:0] == 4'b1000 && bad,
+              $sformatf("block %0d of the real-valued noise: reasons %b, METRIC 0x%0h, %s", block,
+                        verdict[3:0], metric, "improper only and bad expected"));
+      require(verdict[VERDICT_REVERT] == revert,
+              $sformatf("block %0d of the real-valued noise: REVERT %0d after %0d bad blocks",
+                        block, verdict[VERDICT_REVERT], bad_run));
+      require(verdict[VERDICT_OFFSETS] && !verdict[VERDICT_TAPS],
+              $sformatf("block %0d of the real-valued noise: VERDICT 0x%04h, %s", block,
+                        verdict[15:0], "OFFSETS_MOVED alone expected"));
+      require(status[STATUS_ARMED], $sformatf("ARMED clear after block %0d of the real-valued noise",
+                                              block));
+      bad_run = revert ? 0 : (bad_run < 15 ? bad_run + 1 : 15);
+      require(int'(status[11:8]) == bad_run,
+              $sformatf("block %0d of the real-valued noise: BAD_RUN %0d, %0d expected", block,
+                        status[11:8], bad_run));
+
+      // each revert reloads the taps held at the switch
+      if (verdict[VERDICT_REVERT]) begin
+        reverts++;
+        compare_taps("shadow taps after a revert, against the last-good bank", held, u_dut.shadow);
+        compare_bank("last-good bank at a revert", held, u_dut.last_good);
+      end
+      wait_block_start();
+      wait_cycles(2);
+      if (verdict[VERDICT_REVERT]) begin
+        compare_taps("active taps after a revert, against the last-good bank", held, u_dut.active);
+      end
+      if (block + 1 == blocks / 2) half_from = capture_i.size();
+    end
+    capture_on = 1'b0;
+
+    // output mean over the stretch and over its second half
+    mean_i  = mean_of(capture_i);
+    mean_q  = mean_of(capture_q);
+    half_i  = capture_i[half_from:$];
+    half_q  = capture_q[half_from:$];
+    end_i   = mean_of(half_i);
+    end_q   = mean_of(half_q);
+    error_i = real'(bank_field(u_dut.active, 0)) / real'(1 << F_D) - front.off_i;
+    error_q = real'(bank_field(u_dut.active, 1)) / real'(1 << F_D) - front.off_q;
+    $display("revert_offsets: REVERT_COUNT %0d, %0d blocks of real-valued noise, %0d reverts",
+             revert_count, blocks, reverts);
+    $display("revert_offsets: output mean %0.2f, %0.2f LSB over the stretch, %0.2f, %0.2f LSB %s",
+             mean_i, mean_q, end_i, end_q, "over its second half");
+    $display("revert_offsets: offsets %0.2f, %0.2f LSB from the front end's at the end", error_i,
+             error_q);
+    require(reverts >= blocks / revert_count - 1 && reverts >= 2,
+            $sformatf("%0d reverts in %0d bad blocks", reverts, blocks));
+    require(real_abs(end_i) < 1.0 && real_abs(end_q) < 1.0,
+            $sformatf("output mean %0.2f, %0.2f LSB over the second half, below 1 LSB expected",
+                      end_i, end_q));
   endtask
 
   // ==========================================================================

@@ -244,8 +244,7 @@
     result.revert = seq_armed && bad && revert_count != 0 && seq_bad_run + 1 >= revert_count;
     result.good   = qualified && !result.revert && result.metric <= longint'(gear_words[5]);
     result.taps    = qualified && !result.revert;
-    result.offsets = !result.reasons[REASON_DISABLED] && !result.reasons[REASON_CLIPPING] &&
-                   !result.revert;
+    result.offsets = !result.reasons[REASON_DISABLED] && !result.reasons[REASON_CLIPPING];
 
     // field updates
     up_run = int'(gear_words[0][10:8]);
@@ -349,7 +348,13 @@
     // bank actions
     result.last_good     = result.good ? active : good;
     result.writes_shadow = result.revert || result.taps || result.offsets;
-    if (result.revert) result.shadow = good;
+    if (result.revert) begin
+      for (int f = 0; f < NF; f++) begin
+        if (field_class(f) == CLASS_TAP) begin
+          result.shadow = bank_with(result.shadow, f, bank_field(good, f));
+        end
+      end
+    end
 
     result.inputs = {$sformatf("n %0d, SI %0d, SQ %0d, II(0) %0d, QQ(0) %0d, IQ(0) %0d, ", n,
                                 snap.si, snap.sq, snap.ii[0], snap.qq[0], snap.iq[0]),

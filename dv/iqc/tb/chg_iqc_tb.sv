@@ -1566,6 +1566,7 @@ module chg_iqc_tb #(
       "reset_conv":    test_reset_conv();
       "revert":        test_revert();
       "revert_repeat": test_revert_repeat();
+      "revert_offsets":  test_revert_offsets();
       "sym_switch":    test_sym_switch();
       default:         report($sformatf("unknown test %s", name));
     endcase

@@ -245,6 +245,16 @@
     end
   endfunction
 
+  function automatic void compare_taps(string what, chg_iqc_bank_t expected, chg_iqc_bank_t seen);
+    checks[CHECK_SPEC]++;
+    for (int f = 0; f < NF; f++) begin
+      if (field_class(f) == CLASS_TAP && bank_field(seen, f) !== bank_field(expected, f)) begin
+        report($sformatf("%s %s expected %0d seen %0d", what, field_name(f),
+                         bank_field(expected, f), bank_field(seen, f)));
+      end
+    end
+  endfunction
+
   task automatic use_noise(int unsigned idle_max = 30);
     noise_stream          = new(S, W);
     noise_stream.idle_max = idle_max;

@@ -345,6 +345,12 @@ module chg_iqc_seq_tb #(
     return f < 2 ? CLASS_OFFSET : CLASS_TAP;
   endfunction
 
+  // taps of the last-good bank with the block's new offsets
+  function automatic void reverted_bank(input int good[MAX_FIELDS], output int bank[MAX_FIELDS]);
+    for (int f = 0; f < MAX_FIELDS; f++)
+      bank[f] = class_of(f) == CLASS_OFFSET ? exp_values[f] : good[f];
+  endfunction
+
   function automatic int step_word(step_cfg_t step);
     return int'(step.q_min) | (int'(step.q_max) << 8) | (int'(step.q_init) << 16);
   endfunction
@@ -472,7 +478,8 @@ module chg_iqc_seq_tb #(
       compare("engine write inside the sequence", in_sequence, 1);
       compare("engine write of an updating block", exp_outcome[OUT_WRITE] || exp_outcome[OUT_REVERT], 1);
       compare("engine write field", eng_wr.field < F, 1);
-      if (exp_outcome[OUT_WRITE] && eng_wr.field < F)
+      if (eng_wr.field < F &&
+          (exp_outcome[OUT_WRITE] || (exp_outcome[OUT_REVERT] && class_of(int'(eng_wr.field)) == CLASS_OFFSET)))
         compare($sformatf("engine write of field %0d", eng_wr.field), longint'(eng_wr.value),
                 exp_values[eng_wr.field]);
       eng_writes++;
@@ -532,9 +539,9 @@ module chg_iqc_seq_tb #(
     if (edge_done) begin
       if (exp_outcome[OUT_KEEP_GOOD])
         m_good = active_before;
-      // new values arrive through the engine writes, a revert copies at this edge
+      // new values arrive through the engine writes, a revert copies the taps at this edge
       if (exp_outcome[OUT_REVERT]) begin
-        m_shadow = good_before;
+        reverted_bank(good_before, m_shadow);
         written  = 1'b1;
       end else if (exp_outcome[OUT_WRITE]) begin
         m_shadow = exp_values;
@@ -947,7 +954,7 @@ module chg_iqc_seq_tb #(
                                    clip_count, sat_count, engine_next, m_active, m_good, clamp_words,
                                    exp_errors, exp_shifts, exp_values, exp_outcome);
     if (exp_outcome[OUT_REVERT])
-      exp_shadow = m_good;
+      reverted_bank(m_good, exp_shadow);
     else if (exp_outcome[OUT_WRITE])
       exp_shadow = exp_values;
     else
