@@ -109,6 +109,10 @@
 #define CHG_QUAL_MEAN_SHIFT_SHIFT   24
 #define CHG_QUAL_MEAN_SHIFT_MASK    0x1F000000u
 
+/* DEGEN_SHIFT after reset, from log2 of the lane count */
+#define CHG_QUAL_DEGEN_SHIFT_RESET(lanes_log2) \
+  (18u - 2u * (unsigned)(lanes_log2))
+
 /* CLIP_LIMIT */
 #define CHG_CLIP_LIMIT_MASK         0x01FFFFFFu
 

@@ -324,7 +324,7 @@ module chg_error #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      qual_q <= chg_pkg::QUAL_RESET;
+      qual_q <= chg_pkg::qual_reset(CFG);
     end else begin
       qual_q <= qual;
     end

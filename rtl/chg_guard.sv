@@ -162,8 +162,10 @@ module chg_guard #(
     if (!rst_n) begin
       armed   <= 1'b0;
       bad_run <= '0;
-    end else if (commit_done || (decide && revert)) begin
+    end else if (commit_done) begin
       armed   <= 1'b0;
+      bad_run <= '0;
+    end else if (decide && revert) begin
       bad_run <= '0;
     end else if (decide && block_qualified) begin
       armed   <= armed || good;
@@ -261,6 +263,18 @@ module chg_guard #(
       bad_run
   ))
   else $error("chg_guard: frozen block changed the guard state");
+
+  a_armed_held :
+  assert property (@(posedge clk) disable iff (check_off) armed && !commit_done |=> armed)
+  else $error("chg_guard: disarmed without a commit");
+
+  a_armed_by_good :
+  assert property (@(posedge clk) disable iff (check_off) !armed && !decision.good |=> !armed)
+  else $error("chg_guard: armed without a good block");
+
+  a_revert_clears_run :
+  assert property (@(posedge clk) disable iff (check_off) decision.revert |=> bad_run == '0)
+  else $error("chg_guard: bad run kept across a revert");
 `endif
 
 endmodule

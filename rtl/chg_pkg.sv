@@ -308,17 +308,24 @@ package chg_pkg;
     return gear;
   endfunction
 
-  localparam qual_cfg_t QUAL_RESET = '{
-    low_power:     6'sd4,
-    degen_shift:   5'd6,
-    coh_shift:     5'd4,
-    mean_shift:    5'd6,
-    b_det_shift:   5'd10,
-    b_sens_shift:  5'd4,
-    s_sens_shift:  5'd10,
-    clip_limit:    25'd16,
-    revert_count:  4'd4,
-    acq_updates:   16'd64
-  };
+  localparam int DEGEN_SHIFT_BASE = 18;
+
+  // DEGEN_SHIFT drops by two at each doubling of the lanes, which keeps the
+  // frozen band around the multiples of fs/(2*LANES) equally wide on every
+  // build.
+  function automatic qual_cfg_t qual_reset(chg_cfg_t cfg);
+    qual_cfg_t qual;
+    qual.low_power    = 6'sd4;
+    qual.degen_shift  = SHIFT_W'(DEGEN_SHIFT_BASE - 2 * $clog2(cfg.lanes));
+    qual.coh_shift    = 5'd4;
+    qual.mean_shift   = 5'd6;
+    qual.b_det_shift  = 5'd10;
+    qual.b_sens_shift = 5'd4;
+    qual.s_sens_shift = 5'd10;
+    qual.clip_limit   = 25'd16;
+    qual.revert_count = 4'd4;
+    qual.acq_updates  = 16'd64;
+    return qual;
+  endfunction
 
 endpackage

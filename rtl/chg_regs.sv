@@ -83,6 +83,7 @@ module chg_regs #(
   localparam clamp_t CLAMP_RESET = full_range();
   localparam gear_cfg_t GEAR_ACQ_RESET = gear_reset(CFG, 1'b0);
   localparam gear_cfg_t GEAR_TRK_RESET = gear_reset(CFG, 1'b1);
+  localparam qual_cfg_t QUAL_RESET = qual_reset(CFG);
 
   // ==========================================================================
   // Address decode

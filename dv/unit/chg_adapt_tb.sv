@@ -373,7 +373,6 @@ module chg_adapt_tb #(
 
     if (expect_revert) begin
       reverts++;
-      model_armed   = 0;
       model_bad_run = 0;
       model_updates = 0;
       shadow_value  = good_value;

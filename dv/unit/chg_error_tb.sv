@@ -398,7 +398,7 @@ module chg_error_tb #(
   // ==========================================================================
 
   function automatic qual_cfg_t random_qual();
-    qual_cfg_t setting = QUAL_RESET;
+    qual_cfg_t setting = qual_reset(CFG);
     if ($urandom_range(9) < 3) begin
       setting.low_power    = 6'($urandom);
       setting.degen_shift  = 5'($urandom);
@@ -502,7 +502,7 @@ module chg_error_tb #(
         samples[1 << period_log2][m] = samples[0][m];
     make_sums(n, period_log2, d);
 
-    next_qual  = directed ? QUAL_RESET : random_qual();
+    next_qual  = directed ? qual_reset(CFG) : random_qual();
 
     // The reset S threshold freezes S only on inputs so slow that the
     // degenerate test freezes the block as well, so the low band of case 12
@@ -647,7 +647,7 @@ module chg_error_tb #(
     snap       = '0;
     snap_valid = 1'b0;
     active     = '0;
-    qual       = QUAL_RESET;
+    qual       = qual_reset(CFG);
     repeat (3) tick();
     rst_n = 1'b1;
     repeat (2) tick();
