@@ -126,6 +126,7 @@ module chg_error_qual #(
   logic signed [DEGEN_W-1:0] lg_total;
   logic signed [DEGEN_W-1:0] power_floor;
   logic signed [DEGEN_W-1:0] pw_floor;
+  logic signed [DEGEN_W-1:0] dc_floor;
 
   assign power_total = $signed(DEGEN_W'(sum_power));
   assign lag_total   = DEGEN_W'(sum_lag);
@@ -133,6 +134,7 @@ module chg_error_qual #(
   assign lg_total    = DEGEN_W'(sum_lg);
   assign power_floor = power_total >>> degen_shift;
   assign pw_floor    = pw_total >>> degen_shift;
+  assign dc_floor    = power_total >>> chg_pkg::DC_SHIFT;
 
   // T - abs(Q) - F is the smaller of T - Q - F and T + Q - F, so the test
   // takes the signs of both and never forms abs(Q). Each margin is summed in
@@ -192,6 +194,16 @@ module chg_error_qual #(
     end
   end
 
+  // DC share of the power
+  logic dc_dominant_q;
+
+  // The floor is a fixed shift, so the compare fits in one step unsplit.
+  always_ff @(posedge clk) begin
+    if (at_sums) begin
+      dc_dominant_q <= pw_total < dc_floor;
+    end
+  end
+
   // figures at the end of the lane sums
   logic                       p_positive_q;
   logic [        P_POS_W-1:0] p_top_q;
@@ -220,7 +232,7 @@ module chg_error_qual #(
   always_ff @(posedge clk) begin
     if (at_level) begin
       low_power_q      <= !p_positive_q || power_level < LEVEL_W'(low_power);
-      degenerate_q     <= |margin_sign;
+      degenerate_q     <= |margin_sign || dc_dominant_q;
       spread_nonzero_q <= spread_found;
       spread_top_q     <= spread_position;
     end
@@ -322,15 +334,17 @@ module chg_error_qual #(
   logic signed [DEGEN_W-1:0] lg_magnitude;
   logic signed [DEGEN_W-1:0] raw_margin;
   logic signed [DEGEN_W-1:0] removed_margin;
+  logic                      dc_dominant;
 
   assign lag_magnitude  = lag_total[DEGEN_W-1] ? -lag_total : lag_total;
   assign lg_magnitude   = lg_total[DEGEN_W-1] ? -lg_total : lg_total;
   assign raw_margin     = power_total - lag_magnitude - power_floor;
   assign removed_margin = pw_total - lg_magnitude - pw_floor;
+  assign dc_dominant    = pw_total < (power_total >>> chg_pkg::DC_SHIFT);
 
   a_degenerate :
   assert property (@(posedge clk) disable iff (check_off) at_level |=> degenerate_q == $past(
-      raw_margin[DEGEN_W-1] || removed_margin[DEGEN_W-1], 2
+      raw_margin[DEGEN_W-1] || removed_margin[DEGEN_W-1] || dc_dominant, 2
   ))
   else $error("chg_error: split degenerate test is wrong");
 `endif

@@ -56,6 +56,7 @@ package chg_pkg;
   localparam int FAR_LAG_MAX    = 3;
   localparam int FAR_LAG_W      = 2;
   localparam int STEP_SHIFT_W   = 6;
+  localparam int DC_SHIFT       = 6;
 
   // coefficient fields, in bank order
   localparam int FIELD_K = 0;
