@@ -340,7 +340,7 @@ module chg_error #(
   logic signed [                   EW-1:0] r0;
   logic signed [                   EW-1:0] r1;
   logic signed [                   WW-1:0] w_s1;
-  logic signed [                   WW-1:0] w_sd;
+  logic signed [                   WW-1:0] w_sf;
   logic signed [                   WW-1:0] b_power;
   logic signed [                   WW-1:0] b_pair;
   logic signed [                   WW-1:0] b_far;
@@ -364,7 +364,7 @@ module chg_error #(
     .r0          (r0),
     .r1          (r1),
     .w_s1        (w_s1),
-    .w_sd        (w_sd),
+    .w_sf        (w_sf),
     .b_power     (b_power),
     .b_pair      (b_pair),
     .b_far       (b_far),
@@ -449,7 +449,7 @@ module chg_error #(
     .r0      (r0),
     .r1      (r1),
     .w_s1    (w_s1),
-    .w_sd    (w_sd),
+    .w_sf    (w_sf),
     .b_power (b_power),
     .b_pair  (b_pair),
     .b_far   (b_far),

@@ -24,7 +24,7 @@ module chg_error_figures #(
   output logic signed [        chg_pkg::err_w(CFG)-1:0]   r0,
   output logic signed [        chg_pkg::err_w(CFG)-1:0]   r1,
   output logic signed [      chg_pkg::err_w(CFG):0]       w_s1,
-  output logic signed [      chg_pkg::err_w(CFG):0]       w_sd,
+  output logic signed [      chg_pkg::err_w(CFG):0]       w_sf,
   output logic signed [      chg_pkg::err_w(CFG):0]       b_power,
   output logic signed [      chg_pkg::err_w(CFG):0]       b_pair,
   output logic signed [      chg_pkg::err_w(CFG):0]       b_far,
@@ -195,22 +195,27 @@ module chg_error_figures #(
     end
   end
 
-  // a_S = |w_s1| + |w_sd|, for the S row bound
+  // The far term of e_s takes w_sd at sixteen lanes and a zero weight below,
+  // where the far differences add noise and no view of the skew that the
+  // pair term lacks. The far products of B keep w_sd on every build.
+  localparam bit FAR_SKEW = LANES == 16;
+
+  assign w_sf = FAR_SKEW ? w_sd_q : '0;
+
+  // a_S = |w_s1| + |w_sf|, for the S row bound
   typedef logic [WW-1:0] span_t;
 
   span_t s_span_q;
 
   always_ff @(posedge clk) begin
     if (at_phase(SPAN_PHASE)) begin
-      s_span_q <= span_t'(w_s1_q[WW-1] ? -w_s1_q : w_s1_q)
-          + span_t'(w_sd_q[WW-1] ? -w_sd_q : w_sd_q);
+      s_span_q <= span_t'(w_s1_q[WW-1] ? -w_s1_q : w_s1_q) + span_t'(w_sf[WW-1] ? -w_sf : w_sf);
     end
   end
 
   assign r0   = r0_q;
   assign r1   = r1_q;
   assign w_s1 = w_s1_q;
-  assign w_sd = w_sd_q;
 
   // ==========================================================================
   // Shared multiplier
@@ -678,6 +683,24 @@ module chg_error_figures #(
       |-> det_slot_q[S_ROW-WEIGHT_PRODUCTS] >= 0
       && det_slot_q[S_ROW-WEIGHT_PRODUCTS] < (DW'(1) <<< (HW - S_ROW_SCALE)))
   else $error("chg_error_figures: S row bound out of its width");
+
+  // a_S from the weights sent to pass 2, whose far weight is zero below
+  // sixteen lanes
+  localparam int SPAN_CHECK_W = 2 * WW + 1;
+
+  function automatic logic [SPAN_CHECK_W-1:0] size_of(weight_t value);
+    return value[WW-1] ? -SPAN_CHECK_W'(value) : SPAN_CHECK_W'(value);
+  endfunction
+
+  logic [SPAN_CHECK_W-1:0] span_check;
+
+  assign span_check = size_of(w_s1) + size_of(w_sf);
+
+  a_s_row_value :
+  assert property (@(posedge clk) disable iff (check_off) check_s_row
+      |-> SPAN_CHECK_W'(det_slot_q[S_ROW-WEIGHT_PRODUCTS]) == (span_check * span_check) >> EF
+      && (FAR_SKEW || w_sf == '0))
+  else $error("chg_error_figures: S row bound differs from a_S squared");
 
   // the net B weights against the specification's form in wide arithmetic
   localparam int NET_CHECK_W = DW + 4;

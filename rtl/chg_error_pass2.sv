@@ -11,7 +11,7 @@ module chg_error_pass2 #(
   input  logic signed [  chg_pkg::err_w(CFG)-1:0] r0,
   input  logic signed [  chg_pkg::err_w(CFG)-1:0] r1,
   input  logic signed [    chg_pkg::err_w(CFG):0] w_s1,
-  input  logic signed [    chg_pkg::err_w(CFG):0] w_sd,
+  input  logic signed [    chg_pkg::err_w(CFG):0] w_sf,
   input  logic signed [    chg_pkg::err_w(CFG):0] b_power,
   input  logic signed [    chg_pkg::err_w(CFG):0] b_pair,
   input  logic signed [    chg_pkg::err_w(CFG):0] b_far,
@@ -86,7 +86,7 @@ module chg_error_pass2 #(
   assign operand[MULT_FAR]      = v;
   assign weight[MULT_T]         = w_s1;
   assign operand[MULT_T]        = t_q;
-  assign weight[MULT_F]         = w_sd;
+  assign weight[MULT_F]         = w_sf;
   assign operand[MULT_F]        = f_delay[SKEW_LATENCY];
 
   always_comb begin

@@ -304,7 +304,7 @@ package chg_pkg;
       gear.mag[field].shift_min  = Q_W'(tracking ? MAG_TRK_RESET[field][0] : MAG_ACQ_RESET[field][0]);
       gear.mag[field].shift_span = SPAN_W'(tracking ? MAG_TRK_RESET[field][1] : MAG_ACQ_RESET[field][1]);
     end
-    gear.good_bound   = BOUND_W'(cfg.lanes) << (err_frac(cfg) - 5);
+    gear.good_bound   = BOUND_W'(cfg.lanes) << (err_frac(cfg) - 3);
     gear.revert_bound = BOUND_W'(cfg.lanes) << (err_frac(cfg) - 2);
     return gear;
   endfunction
