@@ -41,7 +41,7 @@ ci: lint test elab coverage formal mutants
 VERILATOR_LINT := verilator --lint-only -Wall -Irtl rtl/lint/waivers.vlt
 SLANG_LINT     := slang --quiet --error-limit=50
 
-lint: $(addprefix lint-,$(BUILDS)) iqc-lint
+lint: format-check $(addprefix lint-,$(BUILDS)) iqc-lint
 
 lint-%:
 	@echo "lint $*"
@@ -54,6 +54,15 @@ lint-iqc-%:
 	@echo "lint I/Q corrector $*"
 	$(VERILATOR_LINT) -f $(IQC_RTL_LIST) +define+CHG_BUILD=$(call cfg_of,$*) --top-module $(IQC_TOP)
 	$(SLANG_LINT) -f $(IQC_RTL_LIST) -DCHG_BUILD=$(call cfg_of,$*) --top $(IQC_TOP)
+
+# Verible format of every file of both lists
+.PHONY: format format-check
+
+format-check:
+	python3 scripts/format_check.py $(RTL_LIST) $(IQC_RTL_LIST)
+
+format:
+	python3 scripts/format_check.py --inplace $(RTL_LIST) $(IQC_RTL_LIST)
 
 # ----------------------------------------------------------------------------
 # Elaboration check
