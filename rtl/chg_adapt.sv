@@ -146,8 +146,9 @@ module chg_adapt #(
   for (genvar field = 0; field < FIELDS; field++) begin : g_bounds
     assign q_min[field] = magnitude ? gear_cfg[gear].mag[field].shift_min :
         gear_cfg[gear].step[field].q_min;
-    assign q_max[field] = magnitude ? shift_top(gear_cfg[gear].mag[field]) :
-        gear_cfg[gear].step[field].q_max;
+    assign q_max[field] = magnitude ? shift_top(
+        gear_cfg[gear].mag[field]
+    ) : gear_cfg[gear].step[field].q_max;
     assign q_free[field] = gear_cfg[gear].step[field].q_init;
     assign q_load[field] = magnitude ? gear_cfg[gear_next].mag[field].shift_min :
         gear_cfg[gear_next].step[field].q_init;

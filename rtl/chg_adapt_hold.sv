@@ -6,25 +6,25 @@ module chg_adapt_hold #(
     parameter chg_pkg::chg_cfg_t CFG    = chg_pkg::CFG_DEFAULT,
     parameter type               bank_t = logic
 ) (
-    input  logic                                                clk,
-    input  logic                                                rst_n,
-    input  logic                                                good,
-    input  logic                                                revert,
-    input  logic                                                commit,
-    input  logic                                                alt_hold,
-    input  logic                                                change_valid,
-    input  logic                                                change_last,
-    input  logic                                                change_write,
-    input  logic                                                change_odd,  // lane of the change is odd
-    input  logic [chg_pkg::NUM_FIELDS-1:0][CFG.coef_w:0]        change,
-    input  logic [chg_pkg::NUM_FIELDS-1:0]                      change_limited,
-    input  bank_t                                               shadow,
-    output logic                                                hold_valid,
-    output logic                                                hold_write,
-    output logic                                                hold_last,
-    output logic [chg_pkg::lane_bits(CFG)-1:0]                  hold_lane,
-    output logic [chg_pkg::NUM_FIELDS-1:0][CFG.coef_w+1:0]      hold_value,  // before clamps
-    output logic                                                busy
+    input logic clk,
+    input logic rst_n,
+    input logic good,
+    input logic revert,
+    input logic commit,
+    input logic alt_hold,
+    input logic change_valid,
+    input logic change_last,
+    input logic change_write,
+    input logic change_odd,  // lane of the change is odd
+    input logic [chg_pkg::NUM_FIELDS-1:0][CFG.coef_w:0] change,
+    input logic [chg_pkg::NUM_FIELDS-1:0] change_limited,
+    input bank_t shadow,
+    output logic hold_valid,
+    output logic hold_write,
+    output logic hold_last,
+    output logic [chg_pkg::lane_bits(CFG)-1:0] hold_lane,
+    output logic [chg_pkg::NUM_FIELDS-1:0][CFG.coef_w+1:0] hold_value,  // before clamps
+    output logic busy
 );
 
   localparam int LANES = CFG.lanes;

@@ -8,13 +8,13 @@ module chg_correct #(
     parameter type               out_t  = logic,
     parameter type               bank_t = logic
 ) (
-    input  logic                 clk,
-    input  logic                 rst_n,
-    input  win_t                 win,
-    input  bank_t                active,
-    output logic                 swap_point,  // the block's first word enters D2 at the end of this clock
-    output out_t                 out,         // D7, drives the stream and the statistics
-    output logic [CFG.lanes-1:0] user         // D7, stream tuser
+    input  logic                  clk,
+    input  logic                  rst_n,
+    input  win_t                  win,
+    input  bank_t                 active,
+    output logic                  swap_point,  // block's first word enters D2 next
+    output out_t                  out,         // D7, stream and statistics
+    output logic  [CFG.lanes-1:0] user         // D7, stream tuser
 );
 
   `include "chg_types.svh"
@@ -57,7 +57,7 @@ module chg_correct #(
     end
   end
 
-  assign tag_d7        = tag_pipe[TAG_STAGES-1];
+  assign tag_d7 = tag_pipe[TAG_STAGES-1];
 
   // ==========================================================================
   // Lane filters

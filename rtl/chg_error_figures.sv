@@ -3,39 +3,39 @@
 // ============================================================================
 
 module chg_error_figures #(
-  parameter chg_pkg::chg_cfg_t CFG = chg_pkg::CFG_DEFAULT
+    parameter chg_pkg::chg_cfg_t CFG = chg_pkg::CFG_DEFAULT
 ) (
-  input  logic                                            clk,
-  input  logic                                            rst_n,
-  // settings and block figures
-  input  logic        [           chg_pkg::SHIFT_W-1:0]   b_det_shift,
-  input  logic        [           chg_pkg::SHIFT_W-1:0]   b_sens_shift,
-  input  logic        [           chg_pkg::SHIFT_W-1:0]   s_sens_shift,
-  input  logic                                            lag_three,
-  input  logic                                            p_positive,
-  // normalized correlations, taken at load
-  input  logic                                            load,
-  input  logic signed [        chg_pkg::err_w(CFG)-1:0]   r0_in,
-  input  logic signed [        chg_pkg::err_w(CFG)-1:0]   r1_in,
-  input  logic signed [        chg_pkg::err_w(CFG)-1:0]   rd_in,
-  input  logic signed [        chg_pkg::err_w(CFG)-1:0]   rn_in,
-  input  logic signed [        chg_pkg::err_w(CFG)-1:0]   rw_in,
-  // pass 2 factors
-  output logic signed [        chg_pkg::err_w(CFG)-1:0]   r0,
-  output logic signed [        chg_pkg::err_w(CFG)-1:0]   r1,
-  output logic signed [      chg_pkg::err_w(CFG):0]       w_s1,
-  output logic signed [      chg_pkg::err_w(CFG):0]       w_sf,
-  output logic signed [      chg_pkg::err_w(CFG):0]       b_power,
-  output logic signed [      chg_pkg::err_w(CFG):0]       b_pair,
-  output logic signed [      chg_pkg::err_w(CFG):0]       b_far,
-  // verdict fields
-  output logic                                            done,
-  output logic                                            b_freeze,
-  output logic                                            s_freeze,
-  output logic                                            b_alt_hold,
-  output logic signed [      chg_pkg::STEP_SHIFT_W-1:0]   shift_g,
-  output logic signed [      chg_pkg::STEP_SHIFT_W-1:0]   shift_s,
-  output logic signed [      chg_pkg::STEP_SHIFT_W-1:0]   shift_b
+    input  logic                                    clk,
+    input  logic                                    rst_n,
+    // settings and block figures
+    input  logic        [     chg_pkg::SHIFT_W-1:0] b_det_shift,
+    input  logic        [     chg_pkg::SHIFT_W-1:0] b_sens_shift,
+    input  logic        [     chg_pkg::SHIFT_W-1:0] s_sens_shift,
+    input  logic                                    lag_three,
+    input  logic                                    p_positive,
+    // normalized correlations, taken at load
+    input  logic                                    load,
+    input  logic signed [  chg_pkg::err_w(CFG)-1:0] r0_in,
+    input  logic signed [  chg_pkg::err_w(CFG)-1:0] r1_in,
+    input  logic signed [  chg_pkg::err_w(CFG)-1:0] rd_in,
+    input  logic signed [  chg_pkg::err_w(CFG)-1:0] rn_in,
+    input  logic signed [  chg_pkg::err_w(CFG)-1:0] rw_in,
+    // pass 2 factors
+    output logic signed [  chg_pkg::err_w(CFG)-1:0] r0,
+    output logic signed [  chg_pkg::err_w(CFG)-1:0] r1,
+    output logic signed [    chg_pkg::err_w(CFG):0] w_s1,
+    output logic signed [    chg_pkg::err_w(CFG):0] w_sf,
+    output logic signed [    chg_pkg::err_w(CFG):0] b_power,
+    output logic signed [    chg_pkg::err_w(CFG):0] b_pair,
+    output logic signed [    chg_pkg::err_w(CFG):0] b_far,
+    // verdict fields
+    output logic                                    done,
+    output logic                                    b_freeze,
+    output logic                                    s_freeze,
+    output logic                                    b_alt_hold,
+    output logic signed [chg_pkg::STEP_SHIFT_W-1:0] shift_g,
+    output logic signed [chg_pkg::STEP_SHIFT_W-1:0] shift_s,
+    output logic signed [chg_pkg::STEP_SHIFT_W-1:0] shift_b
 );
 
   localparam int LANES = CFG.lanes;
@@ -226,7 +226,7 @@ module chg_error_figures #(
   typedef logic signed [H_W-1:0] entry_t;
   typedef logic signed [DW-1:0] wide_prod_t;
 
-  prod_t      slot_q    [WEIGHT_PRODUCTS];
+  prod_t      slot_q    [         WEIGHT_PRODUCTS];
   wide_prod_t det_slot_q[PRODUCTS-WEIGHT_PRODUCTS];
   entry_t     h_g_q;
   entry_t     h_b_q;
@@ -236,10 +236,10 @@ module chg_error_figures #(
   assign p2 = H_W'(slot_q[P_GG] >>> 2);
 
   // operand select by issue phase
-  logic    issue;
-  logic [TAG_W-1:0] issue_tag;
-  factor_t issue_a;
-  factor_t issue_b;
+  logic                issue;
+  logic    [TAG_W-1:0] issue_tag;
+  factor_t             issue_a;
+  factor_t             issue_b;
 
   always_comb begin
     issue     = 1'b0;
@@ -256,24 +256,78 @@ module chg_error_figures #(
       issue_tag = TAG_W'(phase_q - PHASE_W'(DET_ISSUE)) + TAG_W'(DET_GB);
     end
     case (issue_tag)
-      TAG_W'(P_GG):      begin issue_a = FACTOR_W'(w_gp_q); issue_b = FACTOR_W'(w_gp_q); end
-      TAG_W'(P_GB):      begin issue_a = FACTOR_W'(w_gp_q); issue_b = FACTOR_W'(w_bp_q); end
-      TAG_W'(P_BB):      begin issue_a = FACTOR_W'(w_bp_q); issue_b = FACTOR_W'(w_bp_q); end
-      TAG_W'(ONE_GG):    begin issue_a = FACTOR_W'(w_g1_q); issue_b = FACTOR_W'(w_g1_q); end
-      TAG_W'(ONE_GB):    begin issue_a = FACTOR_W'(w_g1_q); issue_b = FACTOR_W'(w_b1_q); end
-      TAG_W'(ONE_BB):    begin issue_a = FACTOR_W'(w_b1_q); issue_b = FACTOR_W'(w_b1_q); end
-      TAG_W'(FAR_GG):    begin issue_a = FACTOR_W'(w_gd_q); issue_b = FACTOR_W'(w_gd_q); end
-      TAG_W'(FAR_GB):    begin issue_a = FACTOR_W'(w_gd_q); issue_b = FACTOR_W'(w_bd_q); end
-      TAG_W'(FAR_BB):    begin issue_a = FACTOR_W'(w_bd_q); issue_b = FACTOR_W'(w_bd_q); end
-      TAG_W'(NET_PAIR):  begin issue_a = FACTOR_W'(w_gp_q); issue_b = FACTOR_W'(w_b1_q); end
-      TAG_W'(NET_FAR):   begin issue_a = FACTOR_W'(w_gp_q); issue_b = FACTOR_W'(w_bd_q); end
-      TAG_W'(ONE_SB):    begin issue_a = FACTOR_W'(w_s1_q); issue_b = FACTOR_W'(w_b1_q); end
-      TAG_W'(FAR_SB):    begin issue_a = FACTOR_W'(w_sd_q); issue_b = FACTOR_W'(w_bd_q); end
-      TAG_W'(S_GAIN):    begin issue_a = FACTOR_W'(r0_q);   issue_b = FACTOR_W'(w_s1_q); end
-      TAG_W'(S_ROW):     begin issue_a = FACTOR_W'(s_span_q); issue_b = FACTOR_W'(s_span_q); end
-      TAG_W'(DET_GB):    begin issue_a = h_g_q;             issue_b = h_b_q;             end
-      TAG_W'(DET_CROSS): begin issue_a = h_gb_q;            issue_b = h_gb_q;            end
-      TAG_W'(DET_FLOOR): begin issue_a = h_g_q;             issue_b = p2;                end
+      TAG_W'(P_GG): begin
+        issue_a = FACTOR_W'(w_gp_q);
+        issue_b = FACTOR_W'(w_gp_q);
+      end
+      TAG_W'(P_GB): begin
+        issue_a = FACTOR_W'(w_gp_q);
+        issue_b = FACTOR_W'(w_bp_q);
+      end
+      TAG_W'(P_BB): begin
+        issue_a = FACTOR_W'(w_bp_q);
+        issue_b = FACTOR_W'(w_bp_q);
+      end
+      TAG_W'(ONE_GG): begin
+        issue_a = FACTOR_W'(w_g1_q);
+        issue_b = FACTOR_W'(w_g1_q);
+      end
+      TAG_W'(ONE_GB): begin
+        issue_a = FACTOR_W'(w_g1_q);
+        issue_b = FACTOR_W'(w_b1_q);
+      end
+      TAG_W'(ONE_BB): begin
+        issue_a = FACTOR_W'(w_b1_q);
+        issue_b = FACTOR_W'(w_b1_q);
+      end
+      TAG_W'(FAR_GG): begin
+        issue_a = FACTOR_W'(w_gd_q);
+        issue_b = FACTOR_W'(w_gd_q);
+      end
+      TAG_W'(FAR_GB): begin
+        issue_a = FACTOR_W'(w_gd_q);
+        issue_b = FACTOR_W'(w_bd_q);
+      end
+      TAG_W'(FAR_BB): begin
+        issue_a = FACTOR_W'(w_bd_q);
+        issue_b = FACTOR_W'(w_bd_q);
+      end
+      TAG_W'(NET_PAIR): begin
+        issue_a = FACTOR_W'(w_gp_q);
+        issue_b = FACTOR_W'(w_b1_q);
+      end
+      TAG_W'(NET_FAR): begin
+        issue_a = FACTOR_W'(w_gp_q);
+        issue_b = FACTOR_W'(w_bd_q);
+      end
+      TAG_W'(ONE_SB): begin
+        issue_a = FACTOR_W'(w_s1_q);
+        issue_b = FACTOR_W'(w_b1_q);
+      end
+      TAG_W'(FAR_SB): begin
+        issue_a = FACTOR_W'(w_sd_q);
+        issue_b = FACTOR_W'(w_bd_q);
+      end
+      TAG_W'(S_GAIN): begin
+        issue_a = FACTOR_W'(r0_q);
+        issue_b = FACTOR_W'(w_s1_q);
+      end
+      TAG_W'(S_ROW): begin
+        issue_a = FACTOR_W'(s_span_q);
+        issue_b = FACTOR_W'(s_span_q);
+      end
+      TAG_W'(DET_GB): begin
+        issue_a = h_g_q;
+        issue_b = h_b_q;
+      end
+      TAG_W'(DET_CROSS): begin
+        issue_a = h_gb_q;
+        issue_b = h_gb_q;
+      end
+      TAG_W'(DET_FLOOR): begin
+        issue_a = h_g_q;
+        issue_b = p2;
+      end
       default: ;
     endcase
   end
@@ -281,11 +335,11 @@ module chg_error_figures #(
   // The operands are registered, and the tag travels beside the product.
   localparam int TAG_STAGES = MULT_LATENCY + 2;
 
-  logic                    operand_valid_q;
-  factor_t                 operand_a_q;
-  factor_t                 operand_b_q;
-  logic [TAG_STAGES-1:0]   tag_valid_q;
-  logic [     TAG_W-1:0]   tag_q      [TAG_STAGES];
+  logic                     operand_valid_q;
+  factor_t                  operand_a_q;
+  factor_t                  operand_b_q;
+  logic    [TAG_STAGES-1:0] tag_valid_q;
+  logic    [     TAG_W-1:0] tag_q           [TAG_STAGES];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -306,21 +360,21 @@ module chg_error_figures #(
     end
   end
 
-  logic                          product_valid;
-  logic signed [PRODUCT_W-1:0]   product;
+  logic                        product_valid;
+  logic signed [PRODUCT_W-1:0] product;
 
   chg_error_mult #(
-    .A_W    (FACTOR_W),
-    .B_W    (FACTOR_W),
-    .LATENCY(MULT_LATENCY)
+      .A_W    (FACTOR_W),
+      .B_W    (FACTOR_W),
+      .LATENCY(MULT_LATENCY)
   ) u_mult (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .in_valid (operand_valid_q),
-    .a        (operand_a_q),
-    .b        (operand_b_q),
-    .out_valid(product_valid),
-    .product  (product)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (operand_valid_q),
+      .a        (operand_a_q),
+      .b        (operand_b_q),
+      .out_valid(product_valid),
+      .product  (product)
   );
 
   // trunc(a * b, EF) as the floor plus one for a negative product with
@@ -459,10 +513,10 @@ module chg_error_figures #(
 
   localparam int ROW_TERMS = 2 + 2 * FIELDS;
 
-  logic signed [H_W-1:0] row_in   [ROW_TERMS];
-  row_t                  row_abs_q[ROW_TERMS];
-  row_t                  row_part_q[4];
-  row_t                  row_half_q[2];
+  logic signed [H_W-1:0] row_in    [ROW_TERMS];
+  row_t                  row_abs_q [ROW_TERMS];
+  row_t                  row_part_q[        4];
+  row_t                  row_half_q[        2];
   row_t                  row_b_q;
 
   always_comb begin
@@ -507,8 +561,8 @@ module chg_error_figures #(
   logic                     b_sens_low_q;
   logic                     s_gain_low_q;
 
-  assign b_sens   = SENS_W'(slot_q[P_BB]) + (SENS_W'(slot_q[FAR_BB]) <<< 1);
-  assign p2_wide  = SENS_W'(p2);
+  assign b_sens  = SENS_W'(slot_q[P_BB]) + (SENS_W'(slot_q[FAR_BB]) <<< 1);
+  assign p2_wide = SENS_W'(p2);
 
   always_ff @(posedge clk) begin
     if (at_phase(SENS_PHASE)) begin
@@ -527,13 +581,13 @@ module chg_error_figures #(
   logic [     DET_W-1:0] det_plus;
   logic [     DET_W-1:0] det_minus;
   logic [     DET_W-1:0] det_floor_inverse;
-  logic [             1:0] det_carry;
-  logic [             1:0] det_carry_q;
+  logic [           1:0] det_carry;
+  logic [           1:0] det_carry_q;
   logic [DET_HIGH_W-1:0] det_high_q;
   logic [DET_HIGH_W-1:0] det_high;
 
-  assign det_plus          = DET_W'(det_slot_q[DET_GB-WEIGHT_PRODUCTS]);
-  assign det_minus         = ~DET_W'(det_slot_q[DET_CROSS-WEIGHT_PRODUCTS]);
+  assign det_plus = DET_W'(det_slot_q[DET_GB-WEIGHT_PRODUCTS]);
+  assign det_minus = ~DET_W'(det_slot_q[DET_CROSS-WEIGHT_PRODUCTS]);
   assign det_floor_inverse = ~(DET_W'(det_slot_q[DET_FLOOR-WEIGHT_PRODUCTS]) >>> b_det_shift);
 
   // only the sign is needed, so the low half keeps just its carry
@@ -554,28 +608,28 @@ module chg_error_figures #(
   // leading ones of the S and B row bounds
   localparam int ROW_POS_W = $clog2(HW);
 
-  row_t                  s_row;
-  logic                  s_row_found;
-  logic [ ROW_POS_W-1:0] s_row_position;
-  logic                  row_found;
-  logic [ ROW_POS_W-1:0] row_position;
+  row_t                 s_row;
+  logic                 s_row_found;
+  logic [ROW_POS_W-1:0] s_row_position;
+  logic                 row_found;
+  logic [ROW_POS_W-1:0] row_position;
 
   assign s_row = HW'(det_slot_q[S_ROW-WEIGHT_PRODUCTS]) << S_ROW_SCALE;
 
   chg_lead_one #(
-    .WIDTH(HW)
+      .WIDTH(HW)
   ) u_s_row_lead (
-    .value   (s_row),
-    .found   (s_row_found),
-    .position(s_row_position)
+      .value   (s_row),
+      .found   (s_row_found),
+      .position(s_row_position)
   );
 
   chg_lead_one #(
-    .WIDTH(HW)
+      .WIDTH(HW)
   ) u_row_lead (
-    .value   (row_b_q),
-    .found   (row_found),
-    .position(row_position)
+      .value   (row_b_q),
+      .found   (row_found),
+      .position(row_position)
   );
 
   logic signed [STEP_SHIFT_W-1:0] shift_s_q;
@@ -719,9 +773,13 @@ module chg_error_figures #(
 
   a_net_weights :
   assert property (@(posedge clk) disable iff (check_off) check_net
-      |-> NET_CHECK_W'(b_power_q) == net_of(NET_CHECK_W'(slot_q[P_GB]) - NET_CHECK_W'(h_gb_q))
-      && NET_CHECK_W'(b_pair_q) == net_of(NET_CHECK_W'(slot_q[NET_PAIR]))
-      && NET_CHECK_W'(b_far_q) == net_of(NET_CHECK_W'(slot_q[NET_FAR])))
+      |-> NET_CHECK_W'(b_power_q) == net_of(
+      NET_CHECK_W'(slot_q[P_GB]) - NET_CHECK_W'(h_gb_q)
+  ) && NET_CHECK_W'(b_pair_q) == net_of(
+      NET_CHECK_W'(slot_q[NET_PAIR])
+  ) && NET_CHECK_W'(b_far_q) == net_of(
+      NET_CHECK_W'(slot_q[NET_FAR])
+  ))
   else $error("chg_error_figures: net B weights out of their form");
 
   a_shift_range :

@@ -3,62 +3,62 @@
 // ============================================================================
 
 module chg_error_front #(
-  parameter chg_pkg::chg_cfg_t CFG     = chg_pkg::CFG_DEFAULT,
-  parameter type               bank_t  = logic,
-  parameter type               value_t = logic,
-  parameter type               sum_t   = logic,
-  parameter type               cross_t = logic,
-  parameter type               raw_t   = logic
+    parameter chg_pkg::chg_cfg_t CFG     = chg_pkg::CFG_DEFAULT,
+    parameter type               bank_t  = logic,
+    parameter type               value_t = logic,
+    parameter type               sum_t   = logic,
+    parameter type               cross_t = logic,
+    parameter type               raw_t   = logic
 ) (
-  input  logic                                                                      clk,
-  input  logic                                                                      rst_n,
-  // snapshot and bank
-  input  logic        [                   CFG.lanes-1:0][ chg_pkg::mean_w(CFG)-1:0] mean,
-  input  logic        [                   CFG.lanes-1:0][chg_pkg::power_w(CFG)-1:0] power,
-  input  logic        [                   CFG.lanes-1:0][ chg_pkg::pair_w(CFG)-1:0] pair,
-  input  logic        [                   CFG.lanes-1:0][ chg_pkg::pair_w(CFG)-1:0] lag,
-  input  logic        [                   CFG.lanes-1:0][ chg_pkg::mean_w(CFG)-1:0] alt,
-  input  logic        [                   CFG.lanes-1:0][ chg_pkg::pair_w(CFG)-1:0] far_sum,
-  input  logic        [       chg_pkg::cross_w(CFG)-1:0]                            near_sum,
-  input  logic        [       chg_pkg::cross_w(CFG)-1:0]                            wide_sum,
-  input  logic        [            chg_pkg::SHIFT_W-1:0]                            block_log2,
-  input  logic                                                                      lag_three,
-  input  bank_t                                                                     active,
-  // lane issue and stage tags
-  input  logic                                                                      start,
-  input  logic        [     chg_pkg::lane_bits(CFG)-1:0]                            issue_lane,
-  input  logic        [     chg_pkg::lane_bits(CFG)-1:0]                            ahead_lane,
-  input  logic                                                                      pass1_f1,
-  input  logic                                                                      pass1_f2,
-  input  logic                                                                      pass1_f3,
-  input  logic                                                                      pass1_f4,
-  input  logic        [     chg_pkg::lane_bits(CFG)-1:0]                            f3_lane,
-  input  logic                                                                      f5_valid,
-  input  logic        [     chg_pkg::lane_bits(CFG)-1:0]                            f5_lane,
-  input  logic        [     chg_pkg::lane_bits(CFG)-1:0]                            f6_lane,
-  // pass 1 sums and trackers
-  output sum_t                                                                      sum_mean,
-  output sum_t                                                                      sum_power,
-  output sum_t                                                                      sum_lag,
-  output sum_t                                                                      sum_pw,
-  output sum_t                                                                      sum_lg,
-  output sum_t                                                                      sum_pr,
-  output sum_t                                                                      sum_fr,
-  output cross_t                                                                    near_total,
-  output cross_t                                                                    wide_total,
-  output logic                                                                      alt_found,
-  output logic        [$clog2(chg_pkg::mean_w(CFG))-1:0]                            alt_top,
-  output raw_t                                                                      raw_max,
-  output raw_t                                                                      raw_min,
-  // pass 2 lane values
-  output value_t                                                                    f5_pw,
-  output value_t                                                                    f5_pr,
-  output value_t                                                                    f5_fr,
-  output logic signed [        chg_pkg::mean_w(CFG)-1:0]                            f5_mean,
-  output value_t                                                                    pr_prev,
-  output value_t                                                                    fr_behind,
-  output value_t                                                                    pw_ahead,
-  output value_t                                                                    pw_back2
+    input  logic                                                                      clk,
+    input  logic                                                                      rst_n,
+    // snapshot and bank
+    input  logic        [                   CFG.lanes-1:0][ chg_pkg::mean_w(CFG)-1:0] mean,
+    input  logic        [                   CFG.lanes-1:0][chg_pkg::power_w(CFG)-1:0] power,
+    input  logic        [                   CFG.lanes-1:0][ chg_pkg::pair_w(CFG)-1:0] pair,
+    input  logic        [                   CFG.lanes-1:0][ chg_pkg::pair_w(CFG)-1:0] lag,
+    input  logic        [                   CFG.lanes-1:0][ chg_pkg::mean_w(CFG)-1:0] alt,
+    input  logic        [                   CFG.lanes-1:0][ chg_pkg::pair_w(CFG)-1:0] far_sum,
+    input  logic        [       chg_pkg::cross_w(CFG)-1:0]                            near_sum,
+    input  logic        [       chg_pkg::cross_w(CFG)-1:0]                            wide_sum,
+    input  logic        [            chg_pkg::SHIFT_W-1:0]                            block_log2,
+    input  logic                                                                      lag_three,
+    input  bank_t                                                                     active,
+    // lane issue and stage tags
+    input  logic                                                                      start,
+    input  logic        [     chg_pkg::lane_bits(CFG)-1:0]                            issue_lane,
+    input  logic        [     chg_pkg::lane_bits(CFG)-1:0]                            ahead_lane,
+    input  logic                                                                      pass1_f1,
+    input  logic                                                                      pass1_f2,
+    input  logic                                                                      pass1_f3,
+    input  logic                                                                      pass1_f4,
+    input  logic        [     chg_pkg::lane_bits(CFG)-1:0]                            f3_lane,
+    input  logic                                                                      f5_valid,
+    input  logic        [     chg_pkg::lane_bits(CFG)-1:0]                            f5_lane,
+    input  logic        [     chg_pkg::lane_bits(CFG)-1:0]                            f6_lane,
+    // pass 1 sums and trackers
+    output sum_t                                                                      sum_mean,
+    output sum_t                                                                      sum_power,
+    output sum_t                                                                      sum_lag,
+    output sum_t                                                                      sum_pw,
+    output sum_t                                                                      sum_lg,
+    output sum_t                                                                      sum_pr,
+    output sum_t                                                                      sum_fr,
+    output cross_t                                                                    near_total,
+    output cross_t                                                                    wide_total,
+    output logic                                                                      alt_found,
+    output logic        [$clog2(chg_pkg::mean_w(CFG))-1:0]                            alt_top,
+    output raw_t                                                                      raw_max,
+    output raw_t                                                                      raw_min,
+    // pass 2 lane values
+    output value_t                                                                    f5_pw,
+    output value_t                                                                    f5_pr,
+    output value_t                                                                    f5_fr,
+    output logic signed [        chg_pkg::mean_w(CFG)-1:0]                            f5_mean,
+    output value_t                                                                    pr_prev,
+    output value_t                                                                    fr_behind,
+    output value_t                                                                    pw_ahead,
+    output value_t                                                                    pw_back2
 );
 
   localparam int LANES = CFG.lanes;
@@ -104,8 +104,8 @@ module chg_error_front #(
   // The snapshot loads two clocks before F1 of lane 0, so the copies are
   // current for every lane. The keep holds them apart, as their low bits are
   // equal.
-  (* keep *) logic [LOG2_W-1:0] c2_shift;
-  (* keep *) logic [LOG2_W-1:0] k_shift;
+  (* keep *)logic [LOG2_W-1:0] c2_shift;
+  (* keep *)logic [LOG2_W-1:0] k_shift;
 
   always_ff @(posedge clk) begin
     c2_shift <= block_log2 - LOG2_W'(2 * MF);
@@ -156,8 +156,8 @@ module chg_error_front #(
   logic signed [     PAIR_W-1:0] f1_far;
   logic signed [     MEAN_W-1:0] f1_alt;
   logic signed [     COEF_W-1:0] f1_k;
-  logic signed [ LOW_PART_W-1:0] f1_low      [PRODUCTS];
-  logic signed [HIGH_PART_W-1:0] f1_high     [PRODUCTS];
+  logic signed [ LOW_PART_W-1:0] f1_low   [PRODUCTS];
+  logic signed [HIGH_PART_W-1:0] f1_high  [PRODUCTS];
 
   always_ff @(posedge clk) begin
     f1_mean  <= mean[issue_lane];
@@ -186,7 +186,7 @@ module chg_error_front #(
   assign raw_k    = RAW_W'(k_term);
 
   logic        [    MEAN_W-1:0] f2_alt_magnitude;
-  logic signed [  SQUARE_W-1:0] f2_product[PRODUCTS];
+  logic signed [  SQUARE_W-1:0] f2_product       [PRODUCTS];
   logic        [   RAW_LOW_W:0] f2_raw_low;
   logic        [RAW_HIGH_W-1:0] f2_raw_high;
   logic signed [    MEAN_W-1:0] f2_mean;
@@ -447,11 +447,11 @@ module chg_error_front #(
   logic [ALT_POS_W-1:0] alt_position;
 
   chg_lead_one #(
-    .WIDTH(MEAN_W)
+      .WIDTH(MEAN_W)
   ) u_alt_lead (
-    .value   (f2_alt_magnitude),
-    .found   (alt_nonzero),
-    .position(alt_position)
+      .value   (f2_alt_magnitude),
+      .found   (alt_nonzero),
+      .position(alt_position)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -497,23 +497,24 @@ module chg_error_front #(
   assign check_off = !rst_n;
 
   if (FRONT_W <= C2_W || RAW_W <= K_TERM_W || SUM_W < FRONT_W + LB || SUM_W < LAG_SUM_W
-      || X_W <= C2_W + LB || X_W <= chg_pkg::cross_w(CFG))
-  begin : g_width_check
+      || X_W <= C2_W + LB || X_W <= chg_pkg::cross_w(
+          CFG
+      )) begin : g_width_check
     $error("chg_error_front: a value type is too narrow for exact sums");
   end
 
   // lane values against the snapshot they were read from, while it holds
-  logic        [    LB-1:0] check_partner[PRODUCTS];
-  logic signed [  MU_W-1:0] check_mu;
-  logic signed [  C2_W-1:0] check_c      [PRODUCTS];
-  logic signed [  C2_W-1:0] check_near;
-  logic signed [  C2_W-1:0] check_wide;
-  value_t                   check_pw;
-  value_t                   check_pr;
-  value_t                   check_fr;
+  logic        [      LB-1:0] check_partner  [PRODUCTS];
+  logic signed [    MU_W-1:0] check_mu;
+  logic signed [    C2_W-1:0] check_c        [PRODUCTS];
+  logic signed [    C2_W-1:0] check_near;
+  logic signed [    C2_W-1:0] check_wide;
+  value_t                     check_pw;
+  value_t                     check_pr;
+  value_t                     check_fr;
   logic signed [K_TERM_W-1:0] check_k_term;
-  raw_t                     check_raw;
-  logic        [LOG2_W-1:0] check_c2_shift;
+  raw_t                       check_raw;
+  logic        [  LOG2_W-1:0] check_c2_shift;
 
   assign check_c2_shift = block_log2 - LOG2_W'(2 * MF);
 
@@ -523,8 +524,8 @@ module chg_error_front #(
     end
     check_mu = MU_W'($signed(mean[issue_lane]) >>> mu_shift);
     for (int index = 0; index < PRODUCTS; index++) begin
-      check_c[index] = C2_W'(SQUARE_W'(check_mu * MU_W'($signed(
-          mean[check_partner[index]]) >>> mu_shift))) <<< check_c2_shift;
+      check_c[index] = C2_W'(SQUARE_W'(check_mu * MU_W'($signed(mean[check_partner[index]]) >>>
+                                                        mu_shift))) <<< check_c2_shift;
     end
   end
 
@@ -571,11 +572,11 @@ module chg_error_front #(
   logic signed [LAG_SUM_W-1:0] mean_check;
   logic signed [LAG_SUM_W-1:0] power_check;
   logic signed [LAG_SUM_W-1:0] lag_check;
-  sum_t                        removed_check [   REMOVED];
-  cross_t                      all_check     [  ALL_LANE];
-  logic signed [LAG_SUM_W-1:0] field_held    [FIELD_SUMS];
-  sum_t                        removed_held  [   REMOVED];
-  cross_t                      all_held      [  ALL_LANE];
+  sum_t                        removed_check[   REMOVED];
+  cross_t                      all_check    [  ALL_LANE];
+  logic signed [LAG_SUM_W-1:0] field_held   [FIELD_SUMS];
+  sum_t                        removed_held [   REMOVED];
+  cross_t                      all_held     [  ALL_LANE];
   logic                        carry_held;
   logic                        sums_match;
 

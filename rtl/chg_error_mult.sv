@@ -3,17 +3,17 @@
 // ============================================================================
 
 module chg_error_mult #(
-  parameter int A_W     = 25,
-  parameter int B_W     = 25,
-  parameter int LATENCY = 2
+    parameter int A_W     = 25,
+    parameter int B_W     = 25,
+    parameter int LATENCY = 2
 ) (
-  input  logic                     clk,
-  input  logic                     rst_n,
-  input  logic                     in_valid,
-  input  logic signed [   A_W-1:0] a,
-  input  logic signed [   B_W-1:0] b,
-  output logic                     out_valid,
-  output logic signed [A_W+B_W-1:0] product
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  logic                      in_valid,
+    input  logic signed [    A_W-1:0] a,
+    input  logic signed [    B_W-1:0] b,
+    output logic                      out_valid,
+    output logic signed [A_W+B_W-1:0] product
 );
 
   localparam int PRODUCT_W = A_W + B_W;
@@ -53,8 +53,8 @@ module chg_error_mult #(
     logic        [          B_LOW_W-1:0] b_low;
     logic signed [         B_HIGH_W-1:0] b_high;
     logic        [  A_LOW_W+B_LOW_W-1:0] low_low_q;
-    logic signed [ A_HIGH_W+B_LOW_W:0]   high_low_q;
-    logic signed [ A_LOW_W+B_HIGH_W:0]   low_high_q;
+    logic signed [   A_HIGH_W+B_LOW_W:0] high_low_q;
+    logic signed [   A_LOW_W+B_HIGH_W:0] low_high_q;
     logic signed [A_HIGH_W+B_HIGH_W-1:0] high_high_q;
 
     assign a_low  = a[A_LOW_W-1:0];
@@ -97,10 +97,10 @@ module chg_error_mult #(
     localparam int LOW_SUM_W = PRODUCT_W / 2;
     localparam int HIGH_SUM_W = PRODUCT_W - LOW_SUM_W;
 
-    logic signed [      A_PART_W:0] a_part     [PARTS];
-    logic signed [      B_PART_W:0] b_part     [PARTS];
-    logic signed [PART_PRODUCT_W-1:0] part_q   [PARTS][PARTS];
-    logic signed [     PRODUCT_W-1:0] row_q    [PARTS];
+    logic signed [        A_PART_W:0] a_part    [PARTS];
+    logic signed [        B_PART_W:0] b_part    [PARTS];
+    logic signed [PART_PRODUCT_W-1:0] part_q    [PARTS] [PARTS];
+    logic signed [     PRODUCT_W-1:0] row_q     [PARTS];
     logic signed [     PRODUCT_W-1:0] row_placed[PARTS];
     logic        [     LOW_SUM_W+1:0] low_q;
     logic        [    HIGH_SUM_W-1:0] high_q;

@@ -3,18 +3,18 @@
 // ============================================================================
 
 module chg_error_norm #(
-  parameter chg_pkg::chg_cfg_t CFG = chg_pkg::CFG_DEFAULT,
-  parameter type value_t = logic,
-  parameter type amount_t = logic
+    parameter chg_pkg::chg_cfg_t CFG      = chg_pkg::CFG_DEFAULT,
+    parameter type               value_t  = logic,
+    parameter type               amount_t = logic
 ) (
-  input  logic                                  clk,
-  input  logic                                  rst_n,
-  input  logic                                  in_valid,
-  input  value_t                                value,
-  input  amount_t                               amount,
-  input  logic                                  zero,
-  output logic                                  out_valid,
-  output logic signed [chg_pkg::err_w(CFG)-1:0] result
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    input  logic                                  in_valid,
+    input  value_t                                value,
+    input  amount_t                               amount,
+    input  logic                                  zero,
+    output logic                                  out_valid,
+    output logic signed [chg_pkg::err_w(CFG)-1:0] result
 );
 
   localparam int VALUE_W = $bits(value_t);

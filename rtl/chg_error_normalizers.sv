@@ -3,53 +3,53 @@
 // ============================================================================
 
 module chg_error_normalizers #(
-  parameter chg_pkg::chg_cfg_t CFG           = chg_pkg::CFG_DEFAULT,
-  parameter type               value_t       = logic,
-  parameter type               sum_t         = logic,
-  parameter type               cross_t       = logic,
-  parameter type               norm_value_t  = logic,
-  parameter type               norm_amount_t = logic
+    parameter chg_pkg::chg_cfg_t CFG           = chg_pkg::CFG_DEFAULT,
+    parameter type               value_t       = logic,
+    parameter type               sum_t         = logic,
+    parameter type               cross_t       = logic,
+    parameter type               norm_value_t  = logic,
+    parameter type               norm_amount_t = logic
 ) (
-  input  logic                                     clk,
-  input  logic                                     rst_n,
-  // loads
-  input  logic                                     at_figures,
-  input  logic                                     pass2_f6,
-  input  logic                                     pass2_f7,
-  // shift of the block
-  input  logic        [$clog2($bits(value_t))-1:0] p_top_q,
-  input  logic                                     p_positive_q,
-  input  logic        [      chg_pkg::SHIFT_W-1:0] block_log2,
-  // pass 1 sums
-  input  sum_t                                     sum_mean,
-  input  sum_t                                     sum_pw,
-  input  sum_t                                     sum_pr,
-  input  sum_t                                     sum_fr,
-  input  cross_t                                   near_total,
-  input  cross_t                                   wide_total,
-  // pass 2 lane values
-  input  value_t                                   f5_pw,
-  input  value_t                                   f5_pr,
-  input  value_t                                   f5_fr,
-  input  logic signed [  chg_pkg::mean_w(CFG)-1:0] f5_mean,
-  input  value_t                                   pr_prev,
-  input  value_t                                   fr_behind,
-  input  value_t                                   pw_ahead,
-  input  value_t                                   pw_back2,
-  // stages the checks compare with
-  input  logic                                     at_normed,
-  input  logic                                     pass2_f8,
-  input  logic                                     pass2_norm,
-  input  logic                                     pass2_mult,
-  // block power, and the normalized pass 1 figures or pass 2 lane values
-  output value_t                                   p_value,
-  output logic signed [   chg_pkg::err_w(CFG)-1:0] result_g,
-  output logic signed [   chg_pkg::err_w(CFG)-1:0] result_s,
-  output logic signed [   chg_pkg::err_w(CFG)-1:0] result_u,
-  output logic signed [   chg_pkg::err_w(CFG)-1:0] result_v,
-  output logic signed [   chg_pkg::err_w(CFG)-1:0] result_k,
-  output logic signed [   chg_pkg::err_w(CFG)-1:0] result_f,
-  output logic signed [   chg_pkg::err_w(CFG)-1:0] result_h
+    input  logic                                     clk,
+    input  logic                                     rst_n,
+    // loads
+    input  logic                                     at_figures,
+    input  logic                                     pass2_f6,
+    input  logic                                     pass2_f7,
+    // shift of the block
+    input  logic        [$clog2($bits(value_t))-1:0] p_top_q,
+    input  logic                                     p_positive_q,
+    input  logic        [      chg_pkg::SHIFT_W-1:0] block_log2,
+    // pass 1 sums
+    input  sum_t                                     sum_mean,
+    input  sum_t                                     sum_pw,
+    input  sum_t                                     sum_pr,
+    input  sum_t                                     sum_fr,
+    input  cross_t                                   near_total,
+    input  cross_t                                   wide_total,
+    // pass 2 lane values
+    input  value_t                                   f5_pw,
+    input  value_t                                   f5_pr,
+    input  value_t                                   f5_fr,
+    input  logic signed [  chg_pkg::mean_w(CFG)-1:0] f5_mean,
+    input  value_t                                   pr_prev,
+    input  value_t                                   fr_behind,
+    input  value_t                                   pw_ahead,
+    input  value_t                                   pw_back2,
+    // stages the checks compare with
+    input  logic                                     at_normed,
+    input  logic                                     pass2_f8,
+    input  logic                                     pass2_norm,
+    input  logic                                     pass2_mult,
+    // block power, and the normalized pass 1 figures or pass 2 lane values
+    output value_t                                   p_value,
+    output logic signed [   chg_pkg::err_w(CFG)-1:0] result_g,
+    output logic signed [   chg_pkg::err_w(CFG)-1:0] result_s,
+    output logic signed [   chg_pkg::err_w(CFG)-1:0] result_u,
+    output logic signed [   chg_pkg::err_w(CFG)-1:0] result_v,
+    output logic signed [   chg_pkg::err_w(CFG)-1:0] result_k,
+    output logic signed [   chg_pkg::err_w(CFG)-1:0] result_f,
+    output logic signed [   chg_pkg::err_w(CFG)-1:0] result_h
 );
 
   localparam int WIDTH = CFG.width;
@@ -99,19 +99,19 @@ module chg_error_normalizers #(
   localparam int HALF_W = NORM_W / 2;
   localparam int UPPER_W = NORM_W - HALF_W;
 
-  norm_value_t                 norm_first     [NORMS];
-  norm_value_t                 norm_second    [NORMS];
-  norm_value_t                 norm_less      [NORMS];
-  logic         [  NORM_W-1:0] norm_inverse   [NORMS];
-  logic         [  HALF_W+1:0] norm_low_q     [NORMS];
-  logic         [ UPPER_W-1:0] norm_high_q    [NORMS];
-  norm_value_t                 norm_joined    [NORMS];
-  norm_value_t                 norm_value     [NORMS];
-  norm_amount_t                norm_amount    [NORMS];
-  logic                        norm_zero      [NORMS];
+  norm_value_t                 norm_first    [NORMS];
+  norm_value_t                 norm_second   [NORMS];
+  norm_value_t                 norm_less     [NORMS];
+  logic         [  NORM_W-1:0] norm_inverse  [NORMS];
+  logic         [  HALF_W+1:0] norm_low_q    [NORMS];
+  logic         [ UPPER_W-1:0] norm_high_q   [NORMS];
+  norm_value_t                 norm_joined   [NORMS];
+  norm_value_t                 norm_value    [NORMS];
+  norm_amount_t                norm_amount   [NORMS];
+  logic                        norm_zero     [NORMS];
   logic         [   NORMS-1:0] norm_in_valid;
-  logic                        norm_out_valid [NORMS];
-  logic signed  [      EW-1:0] norm_result    [NORMS];
+  logic                        norm_out_valid[NORMS];
+  logic signed  [      EW-1:0] norm_result   [NORMS];
   logic         [AMOUNT_W-1:0] k_amount_q;
   logic                        k_zero_q;
 
@@ -218,18 +218,18 @@ module chg_error_normalizers #(
 
   for (genvar index = 0; index < NORMS; index++) begin : g_norm
     chg_error_norm #(
-      .CFG     (CFG),
-      .value_t (norm_value_t),
-      .amount_t(norm_amount_t)
+        .CFG     (CFG),
+        .value_t (norm_value_t),
+        .amount_t(norm_amount_t)
     ) u_norm (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (norm_in_valid[index]),
-      .value    (norm_value[index]),
-      .amount   (norm_amount[index]),
-      .zero     (norm_zero[index]),
-      .out_valid(norm_out_valid[index]),
-      .result   (norm_result[index])
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (norm_in_valid[index]),
+        .value    (norm_value[index]),
+        .amount   (norm_amount[index]),
+        .zero     (norm_zero[index]),
+        .out_valid(norm_out_valid[index]),
+        .result   (norm_result[index])
     );
   end
 

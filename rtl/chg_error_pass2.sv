@@ -3,29 +3,29 @@
 // ============================================================================
 
 module chg_error_pass2 #(
-  parameter chg_pkg::chg_cfg_t CFG = chg_pkg::CFG_DEFAULT
+    parameter chg_pkg::chg_cfg_t CFG = chg_pkg::CFG_DEFAULT
 ) (
-  input  logic                                   clk,
-  input  logic                                   rst_n,
-  // block factors
-  input  logic signed [  chg_pkg::err_w(CFG)-1:0] r0,
-  input  logic signed [  chg_pkg::err_w(CFG)-1:0] r1,
-  input  logic signed [    chg_pkg::err_w(CFG):0] w_s1,
-  input  logic signed [    chg_pkg::err_w(CFG):0] w_sf,
-  input  logic signed [    chg_pkg::err_w(CFG):0] b_power,
-  input  logic signed [    chg_pkg::err_w(CFG):0] b_pair,
-  input  logic signed [    chg_pkg::err_w(CFG):0] b_far,
-  // one lane's normalized values
-  input  logic                                   in_valid,
-  input  logic signed [  chg_pkg::err_w(CFG)-1:0] s,
-  input  logic signed [  chg_pkg::err_w(CFG)-1:0] h,
-  input  logic signed [  chg_pkg::err_w(CFG)-1:0] f,
-  input  logic signed [  chg_pkg::err_w(CFG)-1:0] e_g,
-  input  logic signed [  chg_pkg::err_w(CFG)-1:0] u,
-  input  logic signed [  chg_pkg::err_w(CFG)-1:0] v,
-  // errors, LATENCY steps after in_valid
-  output logic signed [  chg_pkg::err_w(CFG)-1:0] e_s,
-  output logic signed [ chg_pkg::grad_w(CFG)-1:0] e_b
+    input  logic                                   clk,
+    input  logic                                   rst_n,
+    // block factors
+    input  logic signed [ chg_pkg::err_w(CFG)-1:0] r0,
+    input  logic signed [ chg_pkg::err_w(CFG)-1:0] r1,
+    input  logic signed [   chg_pkg::err_w(CFG):0] w_s1,
+    input  logic signed [   chg_pkg::err_w(CFG):0] w_sf,
+    input  logic signed [   chg_pkg::err_w(CFG):0] b_power,
+    input  logic signed [   chg_pkg::err_w(CFG):0] b_pair,
+    input  logic signed [   chg_pkg::err_w(CFG):0] b_far,
+    // one lane's normalized values
+    input  logic                                   in_valid,
+    input  logic signed [ chg_pkg::err_w(CFG)-1:0] s,
+    input  logic signed [ chg_pkg::err_w(CFG)-1:0] h,
+    input  logic signed [ chg_pkg::err_w(CFG)-1:0] f,
+    input  logic signed [ chg_pkg::err_w(CFG)-1:0] e_g,
+    input  logic signed [ chg_pkg::err_w(CFG)-1:0] u,
+    input  logic signed [ chg_pkg::err_w(CFG)-1:0] v,
+    // errors, LATENCY steps after in_valid
+    output logic signed [ chg_pkg::err_w(CFG)-1:0] e_s,
+    output logic signed [chg_pkg::grad_w(CFG)-1:0] e_b
 );
 
   localparam int EF = chg_pkg::err_frac(CFG);
@@ -64,11 +64,11 @@ module chg_error_pass2 #(
   localparam int MULT_T = 5;
   localparam int MULT_F = 6;
 
-  logic signed [       WW-1:0] weight   [MULTS];
-  logic signed [       EW-1:0] operand  [MULTS];
-  logic                        mult_in  [MULTS];
-  logic                        out_valid[MULTS];
-  logic signed [PRODUCT_W-1:0] product  [MULTS];
+  logic signed [       WW-1:0] weight   [         MULTS];
+  logic signed [       EW-1:0] operand  [         MULTS];
+  logic                        mult_in  [         MULTS];
+  logic                        out_valid[         MULTS];
+  logic signed [PRODUCT_W-1:0] product  [         MULTS];
 
   logic                        valid_q  [1:SKEW_LATENCY];
   logic signed [       EW-1:0] f_delay  [1:SKEW_LATENCY];
@@ -99,17 +99,17 @@ module chg_error_pass2 #(
 
   for (genvar index = 0; index < MULTS; index++) begin : g_mult
     chg_error_mult #(
-      .A_W    (WW),
-      .B_W    (EW),
-      .LATENCY(MULT_LATENCY)
+        .A_W    (WW),
+        .B_W    (EW),
+        .LATENCY(MULT_LATENCY)
     ) u_mult (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (mult_in[index]),
-      .a        (weight[index]),
-      .b        (operand[index]),
-      .out_valid(out_valid[index]),
-      .product  (product[index])
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (mult_in[index]),
+        .a        (weight[index]),
+        .b        (operand[index]),
+        .out_valid(out_valid[index]),
+        .product  (product[index])
     );
   end
 
@@ -180,11 +180,11 @@ module chg_error_pass2 #(
   localparam int TERMS = 5;
   localparam int B_TERMS = 3;
 
-  logic signed [TERM_W-1:0] term_floor_q[TERMS];
+  logic signed [TERM_W-1:0] term_floor_q [    TERMS];
   logic        [ TERMS-1:0] term_round_q;
   logic signed [ SUM_W-1:0] skew_sum_q;
   logic signed [ SUM_W-1:0] grad_sum_q;
-  logic signed [ SUM_W-1:0] grad_delay[1:B_DELAY];
+  logic signed [ SUM_W-1:0] grad_delay   [1:B_DELAY];
 
   always_ff @(posedge clk) begin
     for (int index = 0; index < TERMS; index++) begin
@@ -221,8 +221,7 @@ module chg_error_pass2 #(
 
   assign check_off = !rst_n;
 
-  if (B_TERMS + 2 != TERMS || MULT_T != MULT_POWER + B_TERMS || B_DELAY < 1)
-  begin : g_term_check
+  if (B_TERMS + 2 != TERMS || MULT_T != MULT_POWER + B_TERMS || B_DELAY < 1) begin : g_term_check
     $error("chg_error_pass2: e_s and e_b terms out of order");
   end
 
@@ -271,15 +270,19 @@ module chg_error_pass2 #(
   logic signed [DIFF_W:0] t_check;
   logic signed [DIFF_W:0] skew_check;
   logic signed [DIFF_W:0] grad_check;
-  logic signed [DIFF_W:0] t_check_q   [1:T_CHECK_STEPS];
-  logic signed [DIFF_W:0] skew_check_q[1:CHECK_STEPS];
+  logic signed [DIFF_W:0] t_check_q   [      1:T_CHECK_STEPS];
+  logic signed [DIFF_W:0] skew_check_q[        1:CHECK_STEPS];
   logic signed [DIFF_W:0] grad_check_q[1:CHECK_STEPS+B_DELAY];
 
   always_comb begin
-    t_check = limit_to(toward_zero((DIFF_W + 1)'(product[MULT_SKEW])
-        - ((DIFF_W + 1)'(product[MULT_NEIGHBOR]) >>> 1)), EW);
-    skew_check = limit_to(toward_zero((DIFF_W + 1)'(product[MULT_T]))
-        + toward_zero((DIFF_W + 1)'(product[MULT_F])), EW);
+    t_check = limit_to(
+      toward_zero(
+        (DIFF_W + 1)'(product[MULT_SKEW]) - ((DIFF_W + 1)'(product[MULT_NEIGHBOR]) >>> 1)
+      ),
+      EW
+    );
+    skew_check = limit_to(toward_zero((DIFF_W + 1)'(product[MULT_T])) +
+                          toward_zero((DIFF_W + 1)'(product[MULT_F])), EW);
     grad_check = '0;
     for (int index = 0; index < B_TERMS; index++) begin
       grad_check += toward_zero((DIFF_W + 1)'(product[MULT_POWER+index]));
@@ -305,8 +308,13 @@ module chg_error_pass2 #(
   // The net B weights are formed late in pass 1, and must be settled by the
   // first lane's multiply and held through the last.
   a_b_weights_held :
-  assert property (@(posedge clk) disable iff (check_off) in_valid
-      |-> $stable(b_power) && $stable(b_pair) && $stable(b_far))
+  assert property (@(posedge clk) disable iff (check_off) in_valid |-> $stable(
+      b_power
+  ) && $stable(
+      b_pair
+  ) && $stable(
+      b_far
+  ))
   else $error("chg_error_pass2: B weights changed during pass 2");
 
   a_t_value :

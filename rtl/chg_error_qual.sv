@@ -3,50 +3,50 @@
 // ============================================================================
 
 module chg_error_qual #(
-  parameter chg_pkg::chg_cfg_t CFG       = chg_pkg::CFG_DEFAULT,
-  parameter type               verdict_t = logic,
-  parameter type               value_t   = logic,
-  parameter type               sum_t     = logic,
-  parameter type               raw_t     = logic
+    parameter chg_pkg::chg_cfg_t CFG       = chg_pkg::CFG_DEFAULT,
+    parameter type               verdict_t = logic,
+    parameter type               value_t   = logic,
+    parameter type               sum_t     = logic,
+    parameter type               raw_t     = logic
 ) (
-  input  logic                                           clk,
-  input  logic                                           rst_n,
-  // settings and snapshot flags
-  input  logic signed [                             5:0] low_power,
-  input  logic        [            chg_pkg::SHIFT_W-1:0] degen_shift,
-  input  logic        [            chg_pkg::SHIFT_W-1:0] coh_shift,
-  input  logic        [            chg_pkg::SHIFT_W-1:0] mean_shift,
-  input  logic        [            chg_pkg::COUNT_W-1:0] clip_limit,
-  input  logic        [            chg_pkg::SHIFT_W-1:0] block_log2,
-  input  logic                                           enabled,
-  input  logic                                           aborted,
-  input  logic        [            chg_pkg::COUNT_W-1:0] clip_count,
-  // sequence steps
-  input  logic                                           at_spread,
-  input  logic                                           at_sums,
-  input  logic                                           at_level,
-  input  logic                                           at_coherent,
-  input  logic                                           at_verdict,
-  // pass 1 sums and figures
-  input  value_t                                         p_value,
-  input  sum_t                                           sum_power,
-  input  sum_t                                           sum_lag,
-  input  sum_t                                           sum_pw,
-  input  sum_t                                           sum_lg,
-  input  logic                                           alt_found,
-  input  logic        [$clog2(chg_pkg::mean_w(CFG))-1:0] alt_top,
-  input  raw_t                                           raw_max,
-  input  raw_t                                           raw_min,
-  input  logic                                           b_freeze,
-  input  logic                                           s_freeze,
-  input  logic                                           b_alt_hold,
-  input  logic signed [       chg_pkg::STEP_SHIFT_W-1:0] shift_g,
-  input  logic signed [       chg_pkg::STEP_SHIFT_W-1:0] shift_s,
-  input  logic signed [       chg_pkg::STEP_SHIFT_W-1:0] shift_b,
-  // figures and verdict
-  output logic                                           p_positive,
-  output logic        [      $clog2($bits(value_t))-1:0] p_top,
-  output verdict_t                                       verdict
+    input  logic                                           clk,
+    input  logic                                           rst_n,
+    // settings and snapshot flags
+    input  logic signed [                             5:0] low_power,
+    input  logic        [            chg_pkg::SHIFT_W-1:0] degen_shift,
+    input  logic        [            chg_pkg::SHIFT_W-1:0] coh_shift,
+    input  logic        [            chg_pkg::SHIFT_W-1:0] mean_shift,
+    input  logic        [            chg_pkg::COUNT_W-1:0] clip_limit,
+    input  logic        [            chg_pkg::SHIFT_W-1:0] block_log2,
+    input  logic                                           enabled,
+    input  logic                                           aborted,
+    input  logic        [            chg_pkg::COUNT_W-1:0] clip_count,
+    // sequence steps
+    input  logic                                           at_spread,
+    input  logic                                           at_sums,
+    input  logic                                           at_level,
+    input  logic                                           at_coherent,
+    input  logic                                           at_verdict,
+    // pass 1 sums and figures
+    input  value_t                                         p_value,
+    input  sum_t                                           sum_power,
+    input  sum_t                                           sum_lag,
+    input  sum_t                                           sum_pw,
+    input  sum_t                                           sum_lg,
+    input  logic                                           alt_found,
+    input  logic        [$clog2(chg_pkg::mean_w(CFG))-1:0] alt_top,
+    input  raw_t                                           raw_max,
+    input  raw_t                                           raw_min,
+    input  logic                                           b_freeze,
+    input  logic                                           s_freeze,
+    input  logic                                           b_alt_hold,
+    input  logic signed [       chg_pkg::STEP_SHIFT_W-1:0] shift_g,
+    input  logic signed [       chg_pkg::STEP_SHIFT_W-1:0] shift_s,
+    input  logic signed [       chg_pkg::STEP_SHIFT_W-1:0] shift_b,
+    // figures and verdict
+    output logic                                           p_positive,
+    output logic        [      $clog2($bits(value_t))-1:0] p_top,
+    output verdict_t                                       verdict
 );
 
   localparam int LB = chg_pkg::lane_bits(CFG);
@@ -77,27 +77,27 @@ module chg_error_qual #(
   assign p_raw = POWER_W'(sum_power >> LB);
 
   chg_lead_one #(
-    .WIDTH(FRONT_W)
+      .WIDTH(FRONT_W)
   ) u_power_lead (
-    .value   (p_value),
-    .found   (p_found),
-    .position(p_position)
+      .value   (p_value),
+      .found   (p_found),
+      .position(p_position)
   );
 
   chg_lead_one #(
-    .WIDTH(POWER_W)
+      .WIDTH(POWER_W)
   ) u_raw_power_lead (
-    .value   (p_raw),
-    .found   (raw_power_found),
-    .position(raw_power_position)
+      .value   (p_raw),
+      .found   (raw_power_found),
+      .position(raw_power_position)
   );
 
   chg_lead_one #(
-    .WIDTH(RAW_W)
+      .WIDTH(RAW_W)
   ) u_spread_lead (
-    .value   (spread_q),
-    .found   (spread_found),
-    .position(spread_position)
+      .value   (spread_q),
+      .found   (spread_found),
+      .position(spread_position)
   );
 
   // spread of the raw means, in halves over two steps

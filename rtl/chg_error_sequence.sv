@@ -3,29 +3,29 @@
 // ============================================================================
 
 module chg_error_sequence #(
-  parameter chg_pkg::chg_cfg_t CFG = chg_pkg::CFG_DEFAULT
+    parameter chg_pkg::chg_cfg_t CFG = chg_pkg::CFG_DEFAULT
 ) (
-  input  logic                                     clk,
-  input  logic                                     rst_n,
-  input  logic                                     snap_valid,
-  // sequence
-  output logic                                     start,
-  output logic                                     busy,
-  output logic                                     decide,
-  output logic [$clog2(chg_pkg::seq_len(CFG))-1:0] step,
-  // pass 1 steps
-  output logic                                     at_spread,
-  output logic                                     at_sums,
-  output logic                                     at_figures,
-  output logic                                     at_level,
-  output logic                                     at_coherent,
-  output logic                                     at_normed,
-  output logic                                     at_verdict,
-  // lane issue
-  output logic                                     issue_valid,
-  output logic                                     issue_pass2,
-  output logic [      chg_pkg::lane_bits(CFG)-1:0] issue_lane,
-  output logic [      chg_pkg::lane_bits(CFG)-1:0] ahead_lane
+    input  logic                                     clk,
+    input  logic                                     rst_n,
+    input  logic                                     snap_valid,
+    // sequence
+    output logic                                     start,
+    output logic                                     busy,
+    output logic                                     decide,
+    output logic [$clog2(chg_pkg::seq_len(CFG))-1:0] step,
+    // pass 1 steps
+    output logic                                     at_spread,
+    output logic                                     at_sums,
+    output logic                                     at_figures,
+    output logic                                     at_level,
+    output logic                                     at_coherent,
+    output logic                                     at_normed,
+    output logic                                     at_verdict,
+    // lane issue
+    output logic                                     issue_valid,
+    output logic                                     issue_pass2,
+    output logic [      chg_pkg::lane_bits(CFG)-1:0] issue_lane,
+    output logic [      chg_pkg::lane_bits(CFG)-1:0] ahead_lane
 );
 
   localparam int LANES = CFG.lanes;
@@ -56,18 +56,18 @@ module chg_error_sequence #(
     end
   end
 
-  assign busy   = busy_q;
+  assign busy = busy_q;
   assign decide = busy_q && step_q == STEP_W'(LAST_STEP);
-  assign step   = step_q;
+  assign step = step_q;
 
   // pass 1 steps
-  assign at_spread   = busy_q && step_q == STEP_W'(SPREAD_STEP);
-  assign at_sums     = busy_q && step_q == STEP_W'(SUMS_STEP);
-  assign at_figures  = busy_q && step_q == STEP_W'(FIGURE_STEP);
-  assign at_level    = busy_q && step_q == STEP_W'(LEVEL_STEP);
+  assign at_spread = busy_q && step_q == STEP_W'(SPREAD_STEP);
+  assign at_sums = busy_q && step_q == STEP_W'(SUMS_STEP);
+  assign at_figures = busy_q && step_q == STEP_W'(FIGURE_STEP);
+  assign at_level = busy_q && step_q == STEP_W'(LEVEL_STEP);
   assign at_coherent = busy_q && step_q == STEP_W'(COHERENT_STEP);
-  assign at_normed   = busy_q && step_q == STEP_W'(NORMED_STEP);
-  assign at_verdict  = busy_q && step_q == STEP_W'(VERDICT_STEP);
+  assign at_normed = busy_q && step_q == STEP_W'(NORMED_STEP);
+  assign at_verdict = busy_q && step_q == STEP_W'(VERDICT_STEP);
 
   // ==========================================================================
   // Lane issue
@@ -115,7 +115,9 @@ module chg_error_sequence #(
   else $error("chg_error: busy did not rise after snap_valid");
 
   a_busy_length :
-  assert property (@(posedge clk) disable iff (check_off) $rose(busy) |-> busy [* SEQ_LEN] ##1 !busy)
+  assert property (@(posedge clk) disable iff (check_off) $rose(
+      busy
+  ) |-> busy [* SEQ_LEN] ##1 !busy)
   else $error("chg_error: busy length differs from SEQ_LEN");
 
   a_decide_last :

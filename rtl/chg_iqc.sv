@@ -5,28 +5,28 @@
 module chg_iqc #(
     parameter chg_iqc_pkg::chg_iqc_cfg_t CFG = chg_iqc_pkg::CFG_SELECTED
 ) (
-    input  logic                                  clk,
-    input  logic                                  rst_n,
+    input  logic                                clk,
+    input  logic                                rst_n,
     // AXI4-Stream slave
-    input  logic                                  s_axis_tvalid,
-    input  logic [chg_iqc_pkg::data_w(CFG)-1:0]   s_axis_tdata,
-    input  logic [               CFG.samples-1:0] s_axis_tuser,
+    input  logic                                s_axis_tvalid,
+    input  logic [chg_iqc_pkg::data_w(CFG)-1:0] s_axis_tdata,
+    input  logic [             CFG.samples-1:0] s_axis_tuser,
     // AXI4-Stream master
-    output logic                                  m_axis_tvalid,
-    output logic [chg_iqc_pkg::data_w(CFG)-1:0]   m_axis_tdata,
-    output logic [               CFG.samples-1:0] m_axis_tuser,
+    output logic                                m_axis_tvalid,
+    output logic [chg_iqc_pkg::data_w(CFG)-1:0] m_axis_tdata,
+    output logic [             CFG.samples-1:0] m_axis_tuser,
     // APB4 slave
-    input  logic                                  psel,
-    input  logic                                  penable,
-    input  logic                                  pwrite,
-    input  logic [   chg_iqc_pkg::APB_ADDR_W-1:0] paddr,
-    input  logic [                          31:0] pwdata,
-    input  logic [                           3:0] pstrb,
-    input  logic [                           2:0] pprot,
-    output logic [                          31:0] prdata,
-    output logic                                  pready,
-    output logic                                  pslverr,
-    output logic                                  irq
+    input  logic                                psel,
+    input  logic                                penable,
+    input  logic                                pwrite,
+    input  logic [ chg_iqc_pkg::APB_ADDR_W-1:0] paddr,
+    input  logic [                        31:0] pwdata,
+    input  logic [                         3:0] pstrb,
+    input  logic [                         2:0] pprot,
+    output logic [                        31:0] prdata,
+    output logic                                pready,
+    output logic                                pslverr,
+    output logic                                irq
 );
 
   import chg_iqc_pkg::*;
@@ -34,7 +34,7 @@ module chg_iqc #(
   `include "chg_iqc_types.svh"
 
   localparam int SAMPLES = CFG.samples;
-  localparam int SLOT    = slot_w(CFG);
+  localparam int SLOT = slot_w(CFG);
 
   // ==========================================================================
   // Reset
@@ -101,28 +101,28 @@ module chg_iqc #(
       .beat_t(chg_iqc_beat_t),
       .win_t (chg_iqc_win_t)
   ) u_input (
-      .clk           (clk),
-      .rst_n         (core_rst_n),
-      .s_axis_tvalid (s_axis_tvalid),
-      .s_axis_tdata  (s_axis_tdata),
-      .s_axis_tuser  (s_axis_tuser),
-      .enable        (ctrl.enable),
-      .magnitude     (ctrl.magnitude),
-      .gear          (gear),
-      .gears         (ctrl.gear),
-      .qual          (ctrl.qual),
-      .restart       (restart),
-      .commit        (commit),
-      .swap_pending  (swap_pending),
-      .swap_ready    (swap_ready),
-      .beat          (beat),
-      .win           (win),
-      .swap_load     (swap_load),
-      .blk_cfg       (blk_cfg),
-      .win_cfg       (win_cfg),
-      .seq_busy      (seq_busy),
-      .seq_enabled   (seq_enabled),
-      .aborted       (aborted)
+      .clk          (clk),
+      .rst_n        (core_rst_n),
+      .s_axis_tvalid(s_axis_tvalid),
+      .s_axis_tdata (s_axis_tdata),
+      .s_axis_tuser (s_axis_tuser),
+      .enable       (ctrl.enable),
+      .magnitude    (ctrl.magnitude),
+      .gear         (gear),
+      .gears        (ctrl.gear),
+      .qual         (ctrl.qual),
+      .restart      (restart),
+      .commit       (commit),
+      .swap_pending (swap_pending),
+      .swap_ready   (swap_ready),
+      .beat         (beat),
+      .win          (win),
+      .swap_load    (swap_load),
+      .blk_cfg      (blk_cfg),
+      .win_cfg      (win_cfg),
+      .seq_busy     (seq_busy),
+      .seq_enabled  (seq_enabled),
+      .aborted      (aborted)
   );
 
   chg_iqc_correct #(
@@ -146,7 +146,7 @@ module chg_iqc #(
 
   // R6 clears the samples and flags of an idle beat
   always_comb begin
-    for (int sample = 0; sample < SAMPLES; sample++) begin
+    for (int sample = 0; sample < SAMPLES; sample ++) begin
       m_axis_tdata[2*sample*SLOT+:SLOT]     = SLOT'(signed'(out.z[sample].i));
       m_axis_tdata[(2*sample+1)*SLOT+:SLOT] = SLOT'(signed'(out.z[sample].q));
     end
@@ -374,8 +374,7 @@ module chg_iqc #(
   else $error("chg_iqc: input beat not on the output after the latency");
 
   a_idle_latency :
-  assert property (disable iff (check_off)
-    !s_axis_tvalid |-> ##(LATENCY) !m_axis_tvalid)
+  assert property (disable iff (check_off) !s_axis_tvalid |-> ##(LATENCY) !m_axis_tvalid)
   else $error("chg_iqc: output beat without an input beat");
 
   a_idle_output_zero :

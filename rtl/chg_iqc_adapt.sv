@@ -700,8 +700,13 @@ module chg_iqc_adapt #(
 
   // a disabled block's sequence moves nothing, so a commit may land in it
   a_banks_held :
-  assert property (check_busy && (dec.taps || dec.offsets)
-      |-> $stable(active_fields) && $stable(good_fields) && $stable(clamp))
+  assert property (check_busy && (dec.taps || dec.offsets) |-> $stable(
+      active_fields
+  ) && $stable(
+      good_fields
+  ) && $stable(
+      clamp
+  ))
   else $error("chg_iqc_adapt: bank or clamps changed while fields are in flight");
 
   a_done_drained :

@@ -3,18 +3,18 @@
 // ============================================================================
 
 module chg_iqc_correct #(
-    parameter chg_iqc_pkg::chg_iqc_cfg_t CFG = chg_iqc_pkg::CFG_SELECTED,
-    parameter type win_t = logic,
-    parameter type out_t = logic,
-    parameter type bank_t = logic,
-    parameter type econst_t = logic
+    parameter chg_iqc_pkg::chg_iqc_cfg_t CFG      = chg_iqc_pkg::CFG_SELECTED,
+    parameter type                       win_t    = logic,
+    parameter type                       out_t    = logic,
+    parameter type                       bank_t   = logic,
+    parameter type                       econst_t = logic
 ) (
     input  logic    clk,
     input  logic    rst_n,
-    input  win_t    win,        // R1
-    input  bank_t   active,     // read at R2 only
+    input  win_t    win,       // R1
+    input  bank_t   active,    // read at R2 only
     input  econst_t active_e,
-    output out_t    out         // R6
+    output out_t    out        // R6
 );
 
   import chg_iqc_pkg::*;
@@ -232,10 +232,8 @@ module chg_iqc_correct #(
           if (group * GROUP_TAPS + k < T) begin
             cross_t products;
             products = cross_r2[s][group*GROUP_TAPS+k];
-            group_next[s][group].i.low += group_t'(products.re_i.low)
-                + group_t'(products.im_q.low);
-            group_next[s][group].q.low += group_t'(products.im_i.low)
-                - group_t'(products.re_q.low);
+            group_next[s][group].i.low += group_t'(products.re_i.low) + group_t'(products.im_q.low);
+            group_next[s][group].q.low += group_t'(products.im_i.low) - group_t'(products.re_q.low);
             group_next[s][group].i.high += group_t'(products.re_i.high)
                 + group_t'(products.im_q.high);
             group_next[s][group].q.high += group_t'(products.im_i.high)
@@ -386,8 +384,11 @@ module chg_iqc_correct #(
   else $error("chg_iqc_correct: valid not LATENCY - 2 cycles after R1");
 
   a_tags_aligned :
-  assert property (check_settled && out.valid
-                   |-> out.tags == $past(win.tags, STAGES) && out.ovr == $past(win.ovr, STAGES))
+  assert property (check_settled && out.valid |-> out.tags == $past(
+      win.tags, STAGES
+  ) && out.ovr == $past(
+      win.ovr, STAGES
+  ))
   else $error("chg_iqc_correct: tags or overrange misaligned with the samples");
 
   // one bank per beat
@@ -425,14 +426,18 @@ module chg_iqc_correct #(
     for (int s = 0; s < S; s++) begin
       check_products &= (direct_r2[s] == window[T-1+s]);
       for (int m = 0; m < T; m++) begin
-        check_products &= product_exact(cross_r2[s][m].re_i, check_bank_r2.w[m].re,
-                                        window[T-1+s-m].i);
-        check_products &= product_exact(cross_r2[s][m].im_q, check_bank_r2.w[m].im,
-                                        window[T-1+s-m].q);
-        check_products &= product_exact(cross_r2[s][m].im_i, check_bank_r2.w[m].im,
-                                        window[T-1+s-m].i);
-        check_products &= product_exact(cross_r2[s][m].re_q, check_bank_r2.w[m].re,
-                                        window[T-1+s-m].q);
+        check_products &= product_exact(
+            cross_r2[s][m].re_i, check_bank_r2.w[m].re, window[T-1+s-m].i
+        );
+        check_products &= product_exact(
+            cross_r2[s][m].im_q, check_bank_r2.w[m].im, window[T-1+s-m].q
+        );
+        check_products &= product_exact(
+            cross_r2[s][m].im_i, check_bank_r2.w[m].im, window[T-1+s-m].i
+        );
+        check_products &= product_exact(
+            cross_r2[s][m].re_q, check_bank_r2.w[m].re, window[T-1+s-m].q
+        );
       end
     end
   end
@@ -507,13 +512,11 @@ module chg_iqc_correct #(
     else $error("chg_iqc_correct: saturation flag of sample %0d wrong", s);
 
     a_sat_limit_i :
-    assert property (out.valid && over_i
-                     |-> out.z[s].i == (check_sum_r6[s].i < 0 ? Z_MIN : Z_MAX))
+    assert property (out.valid && over_i |-> out.z[s].i == (check_sum_r6[s].i < 0 ? Z_MIN : Z_MAX))
     else $error("chg_iqc_correct: I of sample %0d not saturated to its limit", s);
 
     a_sat_limit_q :
-    assert property (out.valid && over_q
-                     |-> out.z[s].q == (check_sum_r6[s].q < 0 ? Z_MIN : Z_MAX))
+    assert property (out.valid && over_q |-> out.z[s].q == (check_sum_r6[s].q < 0 ? Z_MIN : Z_MAX))
     else $error("chg_iqc_correct: Q of sample %0d not saturated to its limit", s);
 
     a_round_i :

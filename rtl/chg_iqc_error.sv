@@ -3,10 +3,10 @@
 // ============================================================================
 
 module chg_iqc_error #(
-    parameter chg_iqc_pkg::chg_iqc_cfg_t CFG = chg_iqc_pkg::CFG_SELECTED,
-    parameter type snap_t = logic,
-    parameter type figures_t = logic,
-    parameter type err_t = logic
+    parameter chg_iqc_pkg::chg_iqc_cfg_t CFG       = chg_iqc_pkg::CFG_SELECTED,
+    parameter type                       snap_t    = logic,
+    parameter type                       figures_t = logic,
+    parameter type                       err_t     = logic
 ) (
     input  logic                  clk,
     input  logic                  rst_n,
@@ -270,8 +270,8 @@ module chg_iqc_error #(
   off_x_t     off_error_i;
   off_x_t     off_error_q;
 
-  assign off_x_i  = off_x_t'(snap.sum_i) <<< OFF_PRE;
-  assign off_x_q  = off_x_t'(snap.sum_q) <<< OFF_PRE;
+  assign off_x_i = off_x_t'(snap.sum_i) <<< OFF_PRE;
+  assign off_x_q = off_x_t'(snap.sum_q) <<< OFF_PRE;
   assign off_mask = ~('1 << (OFF_BASE + int'(n_excess_q)));
 
   // The rounding is added at the width of the shifted sum, where it cannot
@@ -333,8 +333,7 @@ module chg_iqc_error #(
     end
     part_low_q  <= operand_a_q * $signed({1'b0, operand_b_q[MU_LOW_W-1:0]});
     part_high_q <= operand_a_q * $signed(operand_b_q[MU_W-1:MU_LOW_W]);
-    product_q   <= {part_high_q + part_high_t'(part_low_q >>> MU_LOW_W),
-                    part_low_q[MU_LOW_W-1:0]};
+    product_q   <= {part_high_q + part_high_t'(part_low_q >>> MU_LOW_W), part_low_q[MU_LOW_W-1:0]};
     if (step == step_t'(SQUARE_STEP)) begin
       square_i_q <= product_q;
     end
@@ -351,10 +350,16 @@ module chg_iqc_error #(
       base_ci_q     <= base_t'(product_q);
     end
     if (step == step_t'(BASE_STEP + 1)) begin
-      base_cr_q <= {base_high_t'(square_i_high) - base_high_t'(square_q_high)
-                    - base_high_t'(base_cr_low_q.carry), base_cr_low_q.value};
-      base_rr_q <= {base_high_t'(square_i_high) + base_high_t'(square_q_high)
-                    + base_high_t'(base_rr_low_q.carry), base_rr_low_q.value};
+      base_cr_q <= {
+        base_high_t'(square_i_high) - base_high_t'(square_q_high)
+                    - base_high_t'(base_cr_low_q.carry),
+        base_cr_low_q.value
+      };
+      base_rr_q <= {
+        base_high_t'(square_i_high) + base_high_t'(square_q_high)
+                    + base_high_t'(base_rr_low_q.carry),
+        base_rr_low_q.value
+      };
     end
   end
 
@@ -401,9 +406,9 @@ module chg_iqc_error #(
   logic [  TB:0] pass2_offset;
   tag_t          issue;
 
-  assign pass1_lag    = TB'(step - step_t'(PASS1_STEP));
+  assign pass1_lag = TB'(step - step_t'(PASS1_STEP));
   assign pass2_offset = (TB + 1)'(step - step_t'(PASS2_STEP));
-  assign issue_pass1  = step >= step_t'(PASS1_STEP) && step < step_t'(PASS1_STEP + TAPS);
+  assign issue_pass1 = step >= step_t'(PASS1_STEP) && step < step_t'(PASS1_STEP + TAPS);
   assign issue_pass2  = step >= step_t'(PASS2_STEP) && step < step_t'(PASS2_STEP + 2 * TAPS)
       && !pass2_offset[0];
 
@@ -564,11 +569,11 @@ module chg_iqc_error #(
 
   // leading ones, and the improper bound shifted by the upper bits of the
   // setting a step ahead
-  logic               p_positive_q;
-  logic [P_POS_W-1:0] p_top_q;
-  logic [H_POS_W-1:0] h_top_q;
-  size_t              part_coarse_q;
-  size_t              p_part_q;
+  logic                p_positive_q;
+  logic  [P_POS_W-1:0] p_top_q;
+  logic  [H_POS_W-1:0] h_top_q;
+  size_t               part_coarse_q;
+  size_t               p_part_q;
 
   always_ff @(posedge clk) begin
     if (step == step_t'(PART_STEP)) begin
@@ -612,10 +617,10 @@ module chg_iqc_error #(
     end
   end
 
-  figures_t                 figures_q;
-  logic [METRIC_WIDE_W-1:0] metric_wide;
-  logic                     metric_over;
-  logic                     improper;
+  figures_t                     figures_q;
+  logic     [METRIC_WIDE_W-1:0] metric_wide;
+  logic                         metric_over;
+  logic                         improper;
 
   assign metric_wide = metric_coarse_q >> p_top_q[METRIC_FINE_W-1:0];
   assign metric_over = |metric_wide[METRIC_WIDE_W-1:BOUND_W];
@@ -839,8 +844,13 @@ module chg_iqc_error #(
   else $error("chg_iqc_error: figures outside their step");
 
   a_lag_stages :
-  assert property (step > step_t'(STAGES) |-> corr_tag == $past(issue, STAGE_CORR)
-      && pair_low_tag == $past(issue, STAGE_PAIR_LOW) && pair_high_tag == $past(issue, STAGES))
+  assert property (step > step_t'(STAGES) |-> corr_tag == $past(
+      issue, STAGE_CORR
+  ) && pair_low_tag == $past(
+      issue, STAGE_PAIR_LOW
+  ) && pair_high_tag == $past(
+      issue, STAGES
+  ))
   else $error("chg_iqc_error: lag pipeline stages differ from the schedule");
 
   a_power_issue :

@@ -3,27 +3,27 @@
 // ============================================================================
 
 module chg_iqc_error_lags #(
-    parameter chg_iqc_pkg::chg_iqc_cfg_t CFG = chg_iqc_pkg::CFG_SELECTED,
-    parameter type snap_t = logic,
-    parameter type tag_t = logic,
-    parameter int LOW_W = chg_iqc_pkg::corr_w(CFG) / 2
+    parameter chg_iqc_pkg::chg_iqc_cfg_t CFG    = chg_iqc_pkg::CFG_SELECTED,
+    parameter type                       snap_t = logic,
+    parameter type                       tag_t  = logic,
+    parameter int                        LOW_W  = chg_iqc_pkg::corr_w(CFG) / 2
 ) (
-    input  logic                                          clk,
-    input  logic                                          rst_n,
-    input  snap_t                                         snap,           // held during the sequence
-    input  logic signed [chg_iqc_pkg::corr_w(CFG)-1:0]    const_cr,       // mean terms, held while lags run
-    input  logic signed [chg_iqc_pkg::corr_w(CFG)-1:0]    const_ci,
-    input  logic signed [chg_iqc_pkg::corr_w(CFG)-1:0]    const_rr,
-    input  tag_t                                          issue,          // lag issued in this cycle
-    output tag_t                                          corr_tag,       // stage 4
-    output logic signed [chg_iqc_pkg::corr_w(CFG)-1:0]    neg_cr,
-    output logic signed [chg_iqc_pkg::corr_w(CFG)-1:0]    neg_ci,
-    output logic signed [chg_iqc_pkg::corr_w(CFG)-1:0]    rr,
-    output logic signed [chg_iqc_pkg::corr_w(CFG)-1:0]    ri,
-    output tag_t                                          pair_low_tag,   // stage 5
-    output logic        [                      LOW_W-1:0] pair_c_low,
-    output logic        [                      LOW_W-1:0] pair_r_low,
-    output tag_t                                          pair_high_tag,  // stage 6
+    input  logic                                           clk,
+    input  logic                                           rst_n,
+    input  snap_t                                          snap,           // held in the sequence
+    input  logic signed [    chg_iqc_pkg::corr_w(CFG)-1:0] const_cr,       // mean terms, held
+    input  logic signed [    chg_iqc_pkg::corr_w(CFG)-1:0] const_ci,
+    input  logic signed [    chg_iqc_pkg::corr_w(CFG)-1:0] const_rr,
+    input  tag_t                                           issue,          // lag issued now
+    output tag_t                                           corr_tag,       // stage 4
+    output logic signed [    chg_iqc_pkg::corr_w(CFG)-1:0] neg_cr,
+    output logic signed [    chg_iqc_pkg::corr_w(CFG)-1:0] neg_ci,
+    output logic signed [    chg_iqc_pkg::corr_w(CFG)-1:0] rr,
+    output logic signed [    chg_iqc_pkg::corr_w(CFG)-1:0] ri,
+    output tag_t                                           pair_low_tag,   // stage 5
+    output logic        [                       LOW_W-1:0] pair_c_low,
+    output logic        [                       LOW_W-1:0] pair_r_low,
+    output tag_t                                           pair_high_tag,  // stage 6
     output logic        [chg_iqc_pkg::corr_w(CFG)-LOW_W:0] pair_c_high,
     output logic        [chg_iqc_pkg::corr_w(CFG)-LOW_W:0] pair_r_high
 );
@@ -86,7 +86,8 @@ module chg_iqc_error_lags #(
     return value[CORR_W-1] ? size_t'(~value) : size_t'(value);
   endfunction
 
-  function automatic pair_low_t pair_low(low_t left, low_t right, logic left_sign, logic right_sign);
+  function automatic pair_low_t pair_low(low_t left, low_t right, logic left_sign,
+                                         logic right_sign);
     return (LOW_W + 2)'(left) + (LOW_W + 2)'(right) + (LOW_W + 2)'(left_sign)
         + (LOW_W + 2)'(right_sign);
   endfunction
@@ -220,10 +221,10 @@ module chg_iqc_error_lags #(
         + corr_high_t'(sum_rr_low_q.carry);
     diff_ri_high_q <= corr_high_t'(sel_qi_high_q) - corr_high_t'(sel_iq_high_q)
         - corr_high_t'(diff_ri_low_q.carry);
-    neg_cr_low_q   <= low_sub(const_cr[LOW_W-1:0], diff_cr_low_q.value);
-    neg_ci_low_q   <= low_sub(const_ci[LOW_W-1:0], sum_ci_low_q.value);
-    rr_low_q       <= low_sub(sum_rr_low_q.value, const_rr[LOW_W-1:0]);
-    ri_low_q       <= diff_ri_low_q.value;
+    neg_cr_low_q <= low_sub(const_cr[LOW_W-1:0], diff_cr_low_q.value);
+    neg_ci_low_q <= low_sub(const_ci[LOW_W-1:0], sum_ci_low_q.value);
+    rr_low_q <= low_sub(sum_rr_low_q.value, const_rr[LOW_W-1:0]);
+    ri_low_q <= diff_ri_low_q.value;
   end
 
   // stage 4: -cr(k), -ci(k), rr(k) and ri(k) whole
@@ -240,12 +241,14 @@ module chg_iqc_error_lags #(
   assign const_rr_high = const_rr[CORR_W-1:LOW_W];
 
   always_ff @(posedge clk) begin
-    neg_cr_q <= {const_cr_high - diff_cr_high_q - corr_high_t'(neg_cr_low_q.carry),
-                 neg_cr_low_q.value};
-    neg_ci_q <= {const_ci_high - sum_ci_high_q - corr_high_t'(neg_ci_low_q.carry),
-                 neg_ci_low_q.value};
-    rr_q     <= {sum_rr_high_q - const_rr_high - corr_high_t'(rr_low_q.carry), rr_low_q.value};
-    ri_q     <= {diff_ri_high_q, ri_low_q};
+    neg_cr_q <= {
+      const_cr_high - diff_cr_high_q - corr_high_t'(neg_cr_low_q.carry), neg_cr_low_q.value
+    };
+    neg_ci_q <= {
+      const_ci_high - sum_ci_high_q - corr_high_t'(neg_ci_low_q.carry), neg_ci_low_q.value
+    };
+    rr_q <= {sum_rr_high_q - const_rr_high - corr_high_t'(rr_low_q.carry), rr_low_q.value};
+    ri_q <= {diff_ri_high_q, ri_low_q};
   end
 
   assign neg_cr = neg_cr_q;
@@ -279,10 +282,12 @@ module chg_iqc_error_lags #(
 
   // stage 5: low halves
   always_ff @(posedge clk) begin
-    pair_c_low_q   <= pair_low(ones_cr[LOW_W-1:0], ones_ci[LOW_W-1:0], neg_cr_q[CORR_W-1],
-                               neg_ci_q[CORR_W-1]);
-    pair_r_low_q   <= pair_low(ones_rr[LOW_W-1:0], ones_ri[LOW_W-1:0], rr_q[CORR_W-1],
-                               ri_q[CORR_W-1]);
+    pair_c_low_q <= pair_low(
+        ones_cr[LOW_W-1:0], ones_ci[LOW_W-1:0], neg_cr_q[CORR_W-1], neg_ci_q[CORR_W-1]
+    );
+    pair_r_low_q <= pair_low(
+        ones_rr[LOW_W-1:0], ones_ri[LOW_W-1:0], rr_q[CORR_W-1], ri_q[CORR_W-1]
+    );
     ones_cr_high_q <= ones_cr[CORR_W-1:LOW_W];
     ones_ci_high_q <= ones_ci[CORR_W-1:LOW_W];
     ones_rr_high_q <= ones_rr[CORR_W-1:LOW_W];
@@ -365,8 +370,11 @@ module chg_iqc_error_lags #(
 
   // the high halves read the snapshot and the mean terms a cycle after the low
   a_inputs_held :
-  assert property ((stage_tag[1].valid |-> $stable(snap))
-      and (stage_tag[3].valid |-> $stable({const_cr, const_ci, const_rr})))
+  assert property ((stage_tag[1].valid |-> $stable(
+      snap
+  )) and(stage_tag[3].valid |-> $stable(
+      {const_cr, const_ci, const_rr}
+  )))
   else $error("chg_iqc_error_lags: snapshot or mean terms changed under a lag");
 
   a_corr_whole :

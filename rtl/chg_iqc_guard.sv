@@ -3,20 +3,20 @@
 // ============================================================================
 
 module chg_iqc_guard #(
-    parameter chg_iqc_pkg::chg_iqc_cfg_t CFG = chg_iqc_pkg::CFG_SELECTED,
-    parameter type figures_t = logic,
-    parameter type decision_t = logic
+    parameter chg_iqc_pkg::chg_iqc_cfg_t CFG        = chg_iqc_pkg::CFG_SELECTED,
+    parameter type                       figures_t  = logic,
+    parameter type                       decision_t = logic
 ) (
-    input  logic                  clk,
-    input  logic                  rst_n,
-    input  figures_t              figures,
-    input  chg_iqc_pkg::blk_cfg_t win_cfg,
-    input  logic                  done,
-    input  logic                  commit,      // accepted commit: disarm
-    output decision_t             decision,    // valid from the cycle after the figures to done
-    output logic                  gear,
-    output logic                  armed,
-    output logic [3:0]            bad_run
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  figures_t                    figures,
+    input  chg_iqc_pkg::blk_cfg_t       win_cfg,
+    input  logic                        done,
+    input  logic                        commit,    // accepted commit: disarm
+    output decision_t                   decision,  // valid from the cycle after the figures to done
+    output logic                        gear,
+    output logic                        armed,
+    output logic                  [3:0] bad_run
 );
 
   import chg_iqc_pkg::*;
@@ -39,47 +39,47 @@ module chg_iqc_guard #(
   // Block verdict
   // ==========================================================================
 
-  logic [ UPDATE_W-1:0] updates;
+  logic          [UPDATE_W-1:0] updates;
 
-  logic                 disabled;
-  logic                 clipping;
-  logic                 qualified;
-  logic                 judged;
-  logic                 bad;
-  logic                 revert;
-  logic                 good;
-  logic                 taps_move;
-  logic                 offsets_move;
-  logic                 acq_done;
-  logic                 next_gear;
-  logic [  BAD_RUN_W:0] run_ahead;
-  update_count_t        updates_ahead;
-  logic [  BOUND_W-1:0] good_bound;
-  logic [  BOUND_W-1:0] bad_bound;
+  logic                         disabled;
+  logic                         clipping;
+  logic                         qualified;
+  logic                         judged;
+  logic                         bad;
+  logic                         revert;
+  logic                         good;
+  logic                         taps_move;
+  logic                         offsets_move;
+  logic                         acq_done;
+  logic                         next_gear;
+  logic          [ BAD_RUN_W:0] run_ahead;
+  update_count_t                updates_ahead;
+  logic          [ BOUND_W-1:0] good_bound;
+  logic          [ BOUND_W-1:0] bad_bound;
 
   // bounds of the gear in force, not of the block start
   assign good_bound = win_cfg.gears[gear].good_bound;
-  assign bad_bound  = win_cfg.gears[gear].bad_bound;
+  assign bad_bound = win_cfg.gears[gear].bad_bound;
 
-  assign disabled     = figures.reasons[REASON_DISABLED];
-  assign clipping     = figures.reasons[REASON_CLIPPING];
-  assign qualified    = figures.reasons == '0;
+  assign disabled = figures.reasons[REASON_DISABLED];
+  assign clipping = figures.reasons[REASON_CLIPPING];
+  assign qualified = figures.reasons == '0;
   // A block frozen only as improper still counts for the revert, because a
   // bank that has run away makes its own output improper.
-  assign judged       = qualified || figures.reasons == NUM_REASONS'(1 << REASON_IMPROPER);
-  assign bad          = judged && figures.metric > bad_bound;
-  assign run_ahead    = (BAD_RUN_W + 1)'(bad_run) + 1'b1;
+  assign judged = qualified || figures.reasons == NUM_REASONS'(1 << REASON_IMPROPER);
+  assign bad = judged && figures.metric > bad_bound;
+  assign run_ahead = (BAD_RUN_W + 1)'(bad_run) + 1'b1;
   assign revert       = armed && bad && win_cfg.qual.revert_count != '0
       && run_ahead >= (BAD_RUN_W + 1)'(win_cfg.qual.revert_count);
-  assign good         = qualified && !revert && figures.metric <= good_bound;
-  assign taps_move    = qualified && !revert;
+  assign good = qualified && !revert && figures.metric <= good_bound;
+  assign taps_move = qualified && !revert;
   assign offsets_move = !disabled && !clipping;
 
   // ACQ_UPDATES of zero or below the count moves at the next update
   assign updates_ahead = update_count_t'(updates) + 1'b1;
   assign acq_done      = taps_move && gear == 1'(GEAR_ACQ)
       && updates_ahead >= update_count_t'(win_cfg.qual.acq_updates);
-  assign next_gear     = revert ? 1'(GEAR_ACQ) : (acq_done ? 1'(GEAR_TRK) : gear);
+  assign next_gear = revert ? 1'(GEAR_ACQ) : (acq_done ? 1'(GEAR_TRK) : gear);
 
   // ==========================================================================
   // Decision
@@ -185,9 +185,7 @@ module chg_iqc_guard #(
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (check_off);
-
-  a_figures_apart :
+  default disable iff (check_off); a_figures_apart :
   assert property (figures.valid |-> !decision_q.valid && !done)
   else $error("chg_iqc_guard: figures while a decision is held");
 
@@ -237,8 +235,15 @@ module chg_iqc_guard #(
   else $error("chg_iqc_guard: commit during the sequence of a qualified block");
 
   a_state_still :
-  assert property (!apply && !commit |=> $stable(armed) && $stable(bad_run) && $stable(gear)
-      && $stable(updates))
+  assert property (!apply && !commit |=> $stable(
+      armed
+  ) && $stable(
+      bad_run
+  ) && $stable(
+      gear
+  ) && $stable(
+      updates
+  ))
   else $error("chg_iqc_guard: guard state changed outside a block end or commit");
 
   a_commit_clears :

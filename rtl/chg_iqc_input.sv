@@ -3,36 +3,36 @@
 // ============================================================================
 
 module chg_iqc_input #(
-    parameter chg_iqc_pkg::chg_iqc_cfg_t CFG = chg_iqc_pkg::CFG_SELECTED,
-    parameter type beat_t = logic,
-    parameter type win_t = logic
+    parameter chg_iqc_pkg::chg_iqc_cfg_t CFG    = chg_iqc_pkg::CFG_SELECTED,
+    parameter type                       beat_t = logic,
+    parameter type                       win_t  = logic
 ) (
-    input  logic                                     clk,
-    input  logic                                     rst_n,
+    input logic clk,
+    input logic rst_n,
     // AXI4-Stream slave
-    input  logic                                     s_axis_tvalid,
-    input  logic [      chg_iqc_pkg::data_w(CFG)-1:0] s_axis_tdata,
-    input  logic [                   CFG.samples-1:0] s_axis_tuser,
+    input logic s_axis_tvalid,
+    input logic [chg_iqc_pkg::data_w(CFG)-1:0] s_axis_tdata,
+    input logic [CFG.samples-1:0] s_axis_tuser,
     // settings and bank state
-    input  logic                                     enable,
-    input  logic                                     magnitude,
-    input  logic                                     gear,
-    input  chg_iqc_pkg::gear_cfg_t [1:0]             gears,
-    input  chg_iqc_pkg::qual_cfg_t                   qual,
-    input  logic                                     restart,         // accepted RESTART write, this cycle
-    input  logic                                     commit,          // accepted commit, this cycle
-    input  logic                                     swap_pending,
-    input  logic                                     swap_ready,      // pending and settled
+    input logic enable,
+    input logic magnitude,
+    input logic gear,
+    input chg_iqc_pkg::gear_cfg_t [1:0] gears,
+    input chg_iqc_pkg::qual_cfg_t qual,
+    input logic restart,  // accepted RESTART write, this cycle
+    input logic commit,  // accepted commit, this cycle
+    input logic swap_pending,
+    input logic swap_ready,  // pending and settled
     // pipeline
-    output beat_t                                    beat,            // R0
-    output win_t                                     win,             // R1
-    output logic                                     swap_load,       // load the active bank at this edge
+    output beat_t beat,  // R0
+    output win_t win,  // R1
+    output logic swap_load,  // load the active bank at this edge
     // block state
-    output chg_iqc_pkg::blk_cfg_t                    blk_cfg,         // current block
-    output chg_iqc_pkg::blk_cfg_t                    win_cfg,         // block of the snapshot, from E + SNAP_DELAY
-    output logic                                     seq_busy,        // E + 1 .. E + DONE_DELAY - 1
-    output logic                                     seq_enabled,     // seq_busy for an enabled block
-    output logic                                     aborted          // a restart cut an open window, this edge
+    output chg_iqc_pkg::blk_cfg_t blk_cfg,  // current block
+    output chg_iqc_pkg::blk_cfg_t win_cfg,  // block of the snapshot, from E + SNAP_DELAY
+    output logic seq_busy,  // E + 1 .. E + DONE_DELAY - 1
+    output logic seq_enabled,  // seq_busy for an enabled block
+    output logic aborted  // a restart cut an open window, this edge
 );
 
   import chg_iqc_pkg::*;
@@ -49,8 +49,8 @@ module chg_iqc_input #(
 
   localparam logic [POSITION_W-1:0] LEAD_LAST = POSITION_W'(LEAD - 1);
   localparam logic [POSITION_W-1:0] GUARD_LAST = POSITION_W'(GUARD_BEATS - 1);
-  localparam logic [    WAIT_W-1:0] WAIT_START = WAIT_W'(DONE_DELAY - 1);
-  localparam logic [    WAIT_W-1:0] WAIT_SNAP = WAIT_W'(DONE_DELAY - SNAP_DELAY + 1);
+  localparam logic [WAIT_W-1:0] WAIT_START = WAIT_W'(DONE_DELAY - 1);
+  localparam logic [WAIT_W-1:0] WAIT_SNAP = WAIT_W'(DONE_DELAY - SNAP_DELAY + 1);
 
   typedef enum logic [1:0] {
     PHASE_LEAD,
@@ -92,27 +92,27 @@ module chg_iqc_input #(
 
   // The sequencer state describes the beat on the slave port, which the next
   // edge loads into R0. Only valid beats move it.
-  phase_t                  phase;
-  phase_t                  phase_next;
-  logic [POSITION_W-1:0]   position;
-  logic [POSITION_W-1:0]   position_next;
-  logic [POSITION_W-1:0]   window_last;
-  logic                    at_start;
-  logic                    at_start_next;
-  logic [   SHIFT_W-1:0]   block_log2;
-  chg_iqc_tags_t           tags_in;
-  logic                    start_now;
-  logic                    window_end_now;
+  phase_t                         phase;
+  phase_t                         phase_next;
+  logic          [POSITION_W-1:0] position;
+  logic          [POSITION_W-1:0] position_next;
+  logic          [POSITION_W-1:0] window_last;
+  logic                           at_start;
+  logic                           at_start_next;
+  logic          [   SHIFT_W-1:0] block_log2;
+  chg_iqc_tags_t                  tags_in;
+  logic                           start_now;
+  logic                           window_end_now;
 
-  assign block_log2 = gears[gear].block_log2;
+  assign block_log2        = gears[gear].block_log2;
 
   assign tags_in.blk_start = at_start;
   assign tags_in.acc       = (phase == PHASE_WINDOW);
   assign tags_in.win_first = (phase == PHASE_WINDOW) && (position == '0);
   assign tags_in.win_last  = (phase == PHASE_WINDOW) && (position == window_last);
 
-  assign start_now      = s_axis_tvalid && at_start;
-  assign window_end_now = s_axis_tvalid && tags_in.win_last;
+  assign start_now         = s_axis_tvalid && at_start;
+  assign window_end_now    = s_axis_tvalid && tags_in.win_last;
 
   always_comb begin
     phase_next    = phase;
@@ -234,8 +234,8 @@ module chg_iqc_input #(
   // Sequence timing
   // ==========================================================================
 
-  chg_iqc_pkg::blk_cfg_t ended_cfg;
-  logic [WAIT_W-1:0]     done_wait;
+  chg_iqc_pkg::blk_cfg_t              ended_cfg;
+  logic                  [WAIT_W-1:0] done_wait;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -441,13 +441,21 @@ module chg_iqc_input #(
   else $error("chg_iqc_input: idle beat moved the history");
 
   a_history_shift :
-  assert property (beat.valid |=> win.x[T-2:0] == $past(win.x[SPAN-1:S])
-                                  && win.x[SPAN-1:T-1] == $past(beat.x))
+  assert property (beat.valid |=> win.x[T-2:0] == $past(
+      win.x[SPAN-1:S]
+  ) && win.x[SPAN-1:T-1] == $past(
+      beat.x
+  ))
   else $error("chg_iqc_input: window is not the beat and its T - 1 valid samples before");
 
   a_window_tags :
-  assert property (check_settled |-> win.valid == $past(beat.valid) && win.tags == $past(beat.tags)
-                                     && win.ovr == $past(beat.ovr))
+  assert property (check_settled |-> win.valid == $past(
+      beat.valid
+  ) && win.tags == $past(
+      beat.tags
+  ) && win.ovr == $past(
+      beat.ovr
+  ))
   else $error("chg_iqc_input: R1 tags differ from R0");
 
   // abort and sequence

@@ -16,11 +16,13 @@ package chg_iqc_pkg;
   } chg_iqc_cfg_t;
 
   // shipped builds
+  // verilog_format: off
   localparam chg_iqc_cfg_t CFG_DEFAULT     = '{samples: 4, width: 12, taps: 8, coef_w: 18};
   localparam chg_iqc_cfg_t CFG_S1W16T4C20  = '{samples: 1, width: 16, taps: 4, coef_w: 20};
   localparam chg_iqc_cfg_t CFG_S2W14T12C20 = '{samples: 2, width: 14, taps: 12, coef_w: 20};
   localparam chg_iqc_cfg_t CFG_S8W10T4C16  = '{samples: 8, width: 10, taps: 4, coef_w: 16};
   localparam chg_iqc_cfg_t CFG_S1W8T2C12   = '{samples: 1, width: 8, taps: 2, coef_w: 12};
+  // verilog_format: on
 
   // build of the top when none is named (CHG_BUILD selects another)
 `ifdef CHG_BUILD
@@ -33,6 +35,7 @@ package chg_iqc_pkg;
   // Fixed figures
   // ==========================================================================
 
+  // verilog_format: off
   localparam int LATENCY        = 7;
   localparam int SNAP_DELAY     = 12;
   localparam int DONE_DELAY     = 100;
@@ -53,22 +56,28 @@ package chg_iqc_pkg;
   localparam int NUM_REASONS    = 4;
   localparam int NUM_CAUSES     = 7;
   localparam int NUM_COUNTERS   = 12;
+  // verilog_format: on
 
   // field classes
+  // verilog_format: off
   localparam int CLASS_OFFSET = 0;
   localparam int CLASS_TAP    = 1;
+  // verilog_format: on
 
   // gears
   localparam int GEAR_ACQ = 0;
   localparam int GEAR_TRK = 1;
 
   // freeze reasons, in VERDICT order
+  // verilog_format: off
   localparam int REASON_DISABLED  = 0;
   localparam int REASON_LOW_POWER = 1;
   localparam int REASON_CLIPPING  = 2;
   localparam int REASON_IMPROPER  = 3;
+  // verilog_format: on
 
   // interrupt causes, in IRQ_STATUS order
+  // verilog_format: off
   localparam int CAUSE_BLOCK_DONE = 0;
   localparam int CAUSE_SWAP       = 1;
   localparam int CAUSE_GEAR       = 2;
@@ -76,8 +85,10 @@ package chg_iqc_pkg;
   localparam int CAUSE_REVERT     = 4;
   localparam int CAUSE_OVERRANGE  = 5;
   localparam int CAUSE_SATURATION = 6;
+  // verilog_format: on
 
   // event counters, in COUNTERS order
+  // verilog_format: off
   localparam int COUNT_BLOCKS         = 0;
   localparam int COUNT_TAP_UPDATES    = 1;
   localparam int COUNT_OFFSET_UPDATES = 2;
@@ -90,6 +101,7 @@ package chg_iqc_pkg;
   localparam int COUNT_REVERTS        = 9;
   localparam int COUNT_SWAPS          = 10;
   localparam int COUNT_OVERRANGE      = 11;
+  // verilog_format: on
 
   // ==========================================================================
   // Derived widths
@@ -189,36 +201,37 @@ package chg_iqc_pkg;
   } step_cfg_t;
 
   typedef struct packed {
-    logic [SHIFT_W-1:0]              block_log2;
-    logic [RUN_W-1:0]                up_run;
-    logic [SHIFT_W-1:0]              leak_shift;
-    step_cfg_t [NUM_CLASSES-1:0]     sign_step;
-    step_cfg_t [NUM_CLASSES-1:0]     mag_step;
-    logic [BOUND_W-1:0]              good_bound;
-    logic [BOUND_W-1:0]              bad_bound;
+    logic [SHIFT_W-1:0]          block_log2;
+    logic [RUN_W-1:0]            up_run;
+    logic [SHIFT_W-1:0]          leak_shift;
+    step_cfg_t [NUM_CLASSES-1:0] sign_step;
+    step_cfg_t [NUM_CLASSES-1:0] mag_step;
+    logic [BOUND_W-1:0]          good_bound;
+    logic [BOUND_W-1:0]          bad_bound;
   } gear_cfg_t;
 
   typedef struct packed {
-    logic signed [6:0]    low_power;
-    logic [3:0]           improper_shift;
-    logic [3:0]           revert_count;
-    logic [15:0]          acq_updates;
-    logic [COUNT_W-1:0]   clip_limit;
+    logic signed [6:0]  low_power;
+    logic [3:0]         improper_shift;
+    logic [3:0]         revert_count;
+    logic [15:0]        acq_updates;
+    logic [COUNT_W-1:0] clip_limit;
   } qual_cfg_t;
 
   // every setting of one block, sampled at its first beat
   typedef struct packed {
-    logic                 enabled;
-    logic                 magnitude;
-    logic                 gear;  // gear in force at the block start
-    gear_cfg_t [1:0]      gears;
-    qual_cfg_t            qual;
+    logic            enabled;
+    logic            magnitude;
+    logic            gear;       // gear in force at the block start
+    gear_cfg_t [1:0] gears;
+    qual_cfg_t       qual;
   } blk_cfg_t;
 
   // ==========================================================================
   // Reset values
   // ==========================================================================
 
+  // verilog_format: off
   localparam bit MAGNITUDE_RESET    = 1'b1;
   localparam int ACQ_BLOCK_LOG2     = 12;
   localparam int TRK_BLOCK_LOG2     = 16;
@@ -228,20 +241,25 @@ package chg_iqc_pkg;
   localparam int REVERT_COUNT_RESET = 4;
   localparam int ACQ_UPDATES_RESET  = 48;
   localparam int CLIP_LIMIT_RESET   = 16;
+  // verilog_format: on
 
   // (q_min, q_max, q_init) of offsets and taps; sign-mode figures are for
   // C = 18 and move with the coefficient width
+  // verilog_format: off
   localparam int SIGN_ACQ_BASE[NUM_CLASSES][3] = '{'{0, 10, 8}, '{2, 12, 10}};
   localparam int SIGN_TRK_BASE[NUM_CLASSES][3] = '{'{0, 3, 2}, '{2, 5, 4}};
   localparam int MAG_ACQ_RESET[NUM_CLASSES][3] = '{'{0, 3, 0}, '{0, 3, 0}};
   localparam int MAG_TRK_RESET[NUM_CLASSES][3] = '{'{2, 4, 3}, '{2, 4, 3}};
   localparam int STEP_BASE_COEF_W              = 18;
+  // verilog_format: on
 
   // guard bounds at METRIC_FRAC fraction bits
+  // verilog_format: off
   localparam int GOOD_BOUND_ACQ = 32'h0000_4000;
   localparam int BAD_BOUND_ACQ  = 32'h0001_0000;
   localparam int GOOD_BOUND_TRK = 32'h0000_1000;
   localparam int BAD_BOUND_TRK  = 32'h0000_2000;
+  // verilog_format: on
 
   function automatic logic [Q_W-1:0] q_limit(chg_iqc_cfg_t cfg, int value);
     int limited;
@@ -297,6 +315,7 @@ package chg_iqc_pkg;
   // Register map (byte addresses)
   // ==========================================================================
 
+  // verilog_format: off
   localparam logic [APB_ADDR_W-1:0] ADDR_ID          = 12'h000;
   localparam logic [APB_ADDR_W-1:0] ADDR_CONFIG      = 12'h004;
   localparam logic [APB_ADDR_W-1:0] ADDR_TIMING      = 12'h008;
@@ -319,6 +338,7 @@ package chg_iqc_pkg;
   localparam logic [APB_ADDR_W-1:0] ADDR_BANK_ACTIVE = 12'h800;
   localparam logic [APB_ADDR_W-1:0] ADDR_BANK_SHADOW = 12'h880;
   localparam logic [APB_ADDR_W-1:0] ADDR_BANK_GOOD   = 12'h900;
+  // verilog_format: on
 
   localparam logic [REG_W-1:0] ID_VALUE = 32'h4348_5101;
 

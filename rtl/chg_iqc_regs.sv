@@ -3,61 +3,61 @@
 // ============================================================================
 
 module chg_iqc_regs #(
-    parameter chg_iqc_pkg::chg_iqc_cfg_t CFG = chg_iqc_pkg::CFG_SELECTED,
-    parameter type ctrl_t = logic,
-    parameter type beat_t = logic,
-    parameter type out_t = logic,
-    parameter type snap_t = logic,
-    parameter type bank_t = logic,
-    parameter type econst_t = logic,
-    parameter type clamp_t = logic,
-    parameter type field_wr_t = logic,
-    parameter type figures_t = logic,
-    parameter type decision_t = logic
+    parameter chg_iqc_pkg::chg_iqc_cfg_t CFG        = chg_iqc_pkg::CFG_SELECTED,
+    parameter type                       ctrl_t     = logic,
+    parameter type                       beat_t     = logic,
+    parameter type                       out_t      = logic,
+    parameter type                       snap_t     = logic,
+    parameter type                       bank_t     = logic,
+    parameter type                       econst_t   = logic,
+    parameter type                       clamp_t    = logic,
+    parameter type                       field_wr_t = logic,
+    parameter type                       figures_t  = logic,
+    parameter type                       decision_t = logic
 ) (
-    input  logic                                clk,
-    input  logic                                rst_n,
+    input logic clk,
+    input logic rst_n,
     // APB4 slave
-    input  logic                                psel,
-    input  logic                                penable,
-    input  logic                                pwrite,
-    input  logic [ chg_iqc_pkg::APB_ADDR_W-1:0] paddr,
-    input  logic [                        31:0] pwdata,
-    input  logic [                         3:0] pstrb,
-    input  logic [                         2:0] pprot,
-    output logic [                        31:0] prdata,
-    output logic                                pready,
-    output logic                                pslverr,
-    output logic                                irq,
+    input logic psel,
+    input logic penable,
+    input logic pwrite,
+    input logic [chg_iqc_pkg::APB_ADDR_W-1:0] paddr,
+    input logic [31:0] pwdata,
+    input logic [3:0] pstrb,
+    input logic [2:0] pprot,
+    output logic [31:0] prdata,
+    output logic pready,
+    output logic pslverr,
+    output logic irq,
     // settings and requests
-    output ctrl_t                               ctrl,
-    output logic                                commit,          // accepted, this cycle
-    output logic                                restart,         // accepted, this cycle
-    output field_wr_t                           sw_wr,           // accepted shadow write, this cycle
+    output ctrl_t ctrl,
+    output logic commit,  // accepted, this cycle
+    output logic restart,  // accepted, this cycle
+    output field_wr_t sw_wr,  // accepted shadow write, this cycle
     // block state
-    input  chg_iqc_pkg::blk_cfg_t               blk_cfg,
-    input  chg_iqc_pkg::blk_cfg_t               win_cfg,
-    input  logic                                seq_busy,
-    input  logic                                aborted,
-    input  logic                                swap_load,
-    input  logic                                swap_pending,
-    input  logic                                commit_pending,
-    input  logic                                gear,
-    input  logic                                armed,
-    input  logic [                         3:0] bad_run,
+    input chg_iqc_pkg::blk_cfg_t blk_cfg,
+    input chg_iqc_pkg::blk_cfg_t win_cfg,
+    input logic seq_busy,
+    input logic aborted,
+    input logic swap_load,
+    input logic swap_pending,
+    input logic commit_pending,
+    input logic gear,
+    input logic armed,
+    input logic [3:0] bad_run,
     // events and figures
-    input  beat_t                               beat,            // R0, overrange
-    input  out_t                                out,             // R6, saturation
-    input  figures_t                            figures,
-    input  decision_t                           decision,
-    input  logic                                done,
+    input beat_t beat,  // R0, overrange
+    input out_t out,  // R6, saturation
+    input figures_t figures,
+    input decision_t decision,
+    input logic done,
     // readback
-    input  snap_t                               snap,
-    input  bank_t                               active,
-    input  econst_t                             active_e,
-    input  bank_t                               shadow,
-    input  bank_t                               last_good,
-    input  clamp_t                              clamp_force
+    input snap_t snap,
+    input bank_t active,
+    input econst_t active_e,
+    input bank_t shadow,
+    input bank_t last_good,
+    input clamp_t clamp_force
 );
 
   import chg_iqc_pkg::*;
@@ -67,10 +67,10 @@ module chg_iqc_regs #(
   // Widths and resets
   // ==========================================================================
 
-  localparam int SAMPLES    = CFG.samples;
-  localparam int COEF_W     = CFG.coef_w;
+  localparam int SAMPLES = CFG.samples;
+  localparam int COEF_W = CFG.coef_w;
   localparam int FIELD_BITS = field_bits(CFG);
-  localparam int Q_LIMIT    = CFG.coef_w - 2;
+  localparam int Q_LIMIT = CFG.coef_w - 2;
 
   localparam logic signed [COEF_W-1:0] COEF_MIN = {1'b1, {(COEF_W - 1) {1'b0}}};
   localparam logic signed [COEF_W-1:0] COEF_MAX = {1'b0, {(COEF_W - 1) {1'b1}}};
@@ -84,10 +84,10 @@ module chg_iqc_regs #(
     return clamp;
   endfunction
 
-  localparam clamp_t    CLAMP_RESET    = full_range();
+  localparam clamp_t CLAMP_RESET = full_range();
   localparam gear_cfg_t GEAR_ACQ_RESET = gear_reset(CFG, 1'b0);
   localparam gear_cfg_t GEAR_TRK_RESET = gear_reset(CFG, 1'b1);
-  localparam qual_cfg_t QUAL_RESET     = qual_reset(CFG);
+  localparam qual_cfg_t QUAL_RESET = qual_reset(CFG);
 
   function automatic logic [SHIFT_W-1:0] block_log2_limit(logic [SHIFT_W-1:0] value);
     if (value < SHIFT_W'(BLOCK_LOG2_MIN)) return SHIFT_W'(BLOCK_LOG2_MIN);
@@ -166,11 +166,10 @@ module chg_iqc_regs #(
       guarded_q <= 1'b0;
       commit_q  <= 1'b0;
     end else begin
-      refused_q <= decode_q.sel == SEL_NONE ||
-                   (pwrite && (!decode_q.writable || pstrb != 4'hF));
+      refused_q <= decode_q.sel == SEL_NONE || (pwrite && (!decode_q.writable || pstrb != 4'hF));
       guarded_q <= pwrite && (decode_q.sel inside {SEL_BANK_SHADOW, SEL_CLAMP} ||
                               (decode_q.sel == SEL_CTRL && pwdata[CTRL_COMMIT]));
-      commit_q  <= pwrite && decode_q.sel == SEL_CTRL && pwdata[CTRL_COMMIT];
+      commit_q <= pwrite && decode_q.sel == SEL_CTRL && pwdata[CTRL_COMMIT];
     end
   end
 
@@ -245,9 +244,10 @@ module chg_iqc_regs #(
         SEL_GEAR: begin
           unique case (decode_q.word)
             WORD_W'(GEAR_WORD_BLOCK): begin
-              gear_q[decode_q.gear].block_log2 <=
-                  block_log2_limit(pwdata[GEAR_BLOCK_LOG2_LSB+:SHIFT_W]);
-              gear_q[decode_q.gear].up_run     <= pwdata[GEAR_UP_RUN_LSB+:RUN_W];
+              gear_q[decode_q.gear].block_log2 <= block_log2_limit(
+                  pwdata[GEAR_BLOCK_LOG2_LSB+:SHIFT_W]
+              );
+              gear_q[decode_q.gear].up_run <= pwdata[GEAR_UP_RUN_LSB+:RUN_W];
               gear_q[decode_q.gear].leak_shift <= pwdata[GEAR_LEAK_SHIFT_LSB+:SHIFT_W];
             end
             WORD_W'(GEAR_WORD_GOOD): gear_q[decode_q.gear].good_bound <= pwdata[BOUND_W-1:0];
@@ -262,13 +262,15 @@ module chg_iqc_regs #(
           endcase
         end
         SEL_CLAMP: begin
+          // Whole entries are written, because the formatter cannot parse a
+          // nonblocking write to a member named min or max.
           if (decode_q.word[CLAMP_INDEX_MAX]) begin
-            clamp_q[clamp_class].max <= pwdata[COEF_W-1:0];
+            clamp_q[clamp_class] <= '{min: clamp_q[clamp_class].min, max: pwdata[COEF_W-1:0]};
           end else begin
-            clamp_q[clamp_class].min <= pwdata[COEF_W-1:0];
+            clamp_q[clamp_class] <= '{min: pwdata[COEF_W-1:0], max: clamp_q[clamp_class].max};
           end
         end
-        default: ;
+        default:        ;
       endcase
     end
   end
@@ -301,8 +303,8 @@ module chg_iqc_regs #(
 
   assign ctrl_write = write_ok && decode_q.sel == SEL_CTRL;
 
-  assign commit         = ctrl_write && pwdata[CTRL_COMMIT];
-  assign restart        = ctrl_write && pwdata[CTRL_RESTART];
+  assign commit = ctrl_write && pwdata[CTRL_COMMIT];
+  assign restart = ctrl_write && pwdata[CTRL_RESTART];
   assign clear_counters = ctrl_write && pwdata[CTRL_CLEAR_COUNTERS];
 
   assign irq_clear = (write_ok && decode_q.sel == SEL_IRQ_STATUS) ? pwdata[NUM_CAUSES-1:0] : '0;
@@ -360,14 +362,14 @@ module chg_iqc_regs #(
   logic [REG_W-1:0] status_word;
 
   always_comb begin
-    status_word = '0;
-    status_word[STATUS_ENGINE_OWNS]    = engine_owns;
-    status_word[STATUS_SWAP_PENDING]   = swap_pending;
-    status_word[STATUS_COMMIT_PENDING] = commit_pending;
-    status_word[STATUS_GEAR]           = gear;
-    status_word[STATUS_ARMED]          = armed;
-    status_word[STATUS_BLOCK_ENABLED]  = blk_cfg.enabled;
-    status_word[STATUS_SEQ_BUSY]       = seq_busy;
+    status_word                                     = '0;
+    status_word[STATUS_ENGINE_OWNS]                 = engine_owns;
+    status_word[STATUS_SWAP_PENDING]                = swap_pending;
+    status_word[STATUS_COMMIT_PENDING]              = commit_pending;
+    status_word[STATUS_GEAR]                        = gear;
+    status_word[STATUS_ARMED]                       = armed;
+    status_word[STATUS_BLOCK_ENABLED]               = blk_cfg.enabled;
+    status_word[STATUS_SEQ_BUSY]                    = seq_busy;
     status_word[STATUS_BAD_RUN_LSB+:$bits(bad_run)] = bad_run;
     status_word[STATUS_BLOCK_LOG2_LSB+:SHIFT_W]     = blk_cfg.gears[blk_cfg.gear].block_log2;
   end
@@ -468,8 +470,11 @@ module chg_iqc_regs #(
   else $error("chg_iqc_regs: address or direction changed within a transfer");
 
   a_write_data_held :
-  assert property (disable iff (check_off)
-    psel && penable && pwrite |-> $stable(pwdata) && $stable(pstrb))
+  assert property (disable iff (check_off) psel && penable && pwrite |-> $stable(
+      pwdata
+  ) && $stable(
+      pstrb
+  ))
   else $error("chg_iqc_regs: write data or strobes changed within a transfer");
 
   a_ready_in_access :
@@ -504,8 +509,7 @@ module chg_iqc_regs #(
   else $error("chg_iqc_regs: request outside an accepted write");
 
   a_shadow_owned_by_software :
-  assert property (disable iff (check_off)
-    commit || sw_wr.valid |-> !engine_owns && !swap_pending)
+  assert property (disable iff (check_off) commit || sw_wr.valid |-> !engine_owns && !swap_pending)
   else $error("chg_iqc_regs: shadow bank changed while the engine owns it or a swap waits");
 
   a_commit_with_ordered_clamps :
@@ -513,8 +517,11 @@ module chg_iqc_regs #(
   else $error("chg_iqc_regs: commit with a staged minimum above its maximum");
 
   a_refused_ctrl_unchanged :
-  assert property (disable iff (check_off)
-    pready && pwrite && pslverr |=> $stable(ctrl) && $stable(irq_enable_q))
+  assert property (disable iff (check_off) pready && pwrite && pslverr |=> $stable(
+      ctrl
+  ) && $stable(
+      irq_enable_q
+  ))
   else $error("chg_iqc_regs: refused write changed a setting");
 
   a_settings_legal :

@@ -13,7 +13,7 @@ module chg_iqc_regs_decode #(
   import chg_iqc_pkg::*;
   import chg_iqc_regs_pkg::*;
 
-  localparam int TAPS   = CFG.taps;
+  localparam int TAPS = CFG.taps;
   localparam int FIELDS = num_fields(CFG);
 
   function automatic logic in_window(logic [APB_ADDR_W-1:0] addr, logic [APB_ADDR_W-1:0] base,

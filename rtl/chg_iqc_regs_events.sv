@@ -3,11 +3,11 @@
 // ============================================================================
 
 module chg_iqc_regs_events #(
-    parameter chg_iqc_pkg::chg_iqc_cfg_t CFG = chg_iqc_pkg::CFG_SELECTED,
-    parameter type beat_t = logic,
-    parameter type out_t = logic,
-    parameter type figures_t = logic,
-    parameter type decision_t = logic
+    parameter chg_iqc_pkg::chg_iqc_cfg_t CFG        = chg_iqc_pkg::CFG_SELECTED,
+    parameter type                       beat_t     = logic,
+    parameter type                       out_t      = logic,
+    parameter type                       figures_t  = logic,
+    parameter type                       decision_t = logic
 ) (
     input  logic                                                              clk,
     input  logic                                                              rst_n,
@@ -35,12 +35,12 @@ module chg_iqc_regs_events #(
   import chg_iqc_regs_pkg::*;
 
   localparam int SAMPLES = CFG.samples;
-  localparam int STEP_W  = $clog2(SAMPLES + 1);
+  localparam int STEP_W = $clog2(SAMPLES + 1);
 
   function automatic logic [STEP_W-1:0] ones(logic [SAMPLES-1:0] bits);
     logic [STEP_W-1:0] total;
     total = '0;
-    for (int sample = 0; sample < SAMPLES; sample++) begin
+    for (int sample = 0; sample < SAMPLES; sample ++) begin
       total += STEP_W'(bits[sample]);
     end
     return total;
@@ -97,7 +97,7 @@ module chg_iqc_regs_events #(
   end
 
   always_comb begin
-    verdict_word = '0;
+    verdict_word                                   = '0;
     verdict_word[VERDICT_REASONS_LSB+:NUM_REASONS] = shown_reasons_q;
     verdict_word[VERDICT_TAPS_MOVED]               = shown_taps_q;
     verdict_word[VERDICT_OFFSETS_MOVED]            = shown_offsets_q;
@@ -124,7 +124,7 @@ module chg_iqc_regs_events #(
   assign unused_stream = ^{beat, out};
 
   always_comb begin
-    count_step = '0;
+    count_step                       = '0;
     count_step[COUNT_BLOCKS]         = STEP_W'(done);
     count_step[COUNT_TAP_UPDATES]    = STEP_W'(done && decision.taps);
     count_step[COUNT_OFFSET_UPDATES] = STEP_W'(done && decision.offsets && !decision.taps);
@@ -165,7 +165,7 @@ module chg_iqc_regs_events #(
       || figures_reasons_q[REASON_IMPROPER];
 
   always_comb begin
-    cause = '0;
+    cause                   = '0;
     cause[CAUSE_BLOCK_DONE] = done;
     cause[CAUSE_SWAP]       = swap_load;
     cause[CAUSE_GEAR]       = done && (decision.new_gear != decision.gear);
@@ -232,8 +232,11 @@ module chg_iqc_regs_events #(
   end
 
   a_overrange_sticky :
-  assert property (@(posedge clk) disable iff (check_off)
-    |beat_ovr |=> (ovr_sticky & $past(beat_ovr)) == $past(beat_ovr))
+  assert property (@(posedge clk) disable iff (check_off) |beat_ovr |=> (ovr_sticky & $past(
+      beat_ovr
+  )) == $past(
+      beat_ovr
+  ))
   else $error("chg_iqc_regs_events: overrange not kept");
 
   a_done_decided :

@@ -3,40 +3,40 @@
 // ============================================================================
 
 module chg_iqc_regs_read #(
-    parameter chg_iqc_pkg::chg_iqc_cfg_t CFG = chg_iqc_pkg::CFG_SELECTED,
-    parameter type ctrl_t = logic,
-    parameter type snap_t = logic,
-    parameter type bank_t = logic,
-    parameter type econst_t = logic,
-    parameter type clamp_t = logic
+    parameter chg_iqc_pkg::chg_iqc_cfg_t CFG      = chg_iqc_pkg::CFG_SELECTED,
+    parameter type                       ctrl_t   = logic,
+    parameter type                       snap_t   = logic,
+    parameter type                       bank_t   = logic,
+    parameter type                       econst_t = logic,
+    parameter type                       clamp_t  = logic
 ) (
     // access
-    input  chg_iqc_regs_pkg::decode_t                                                         decode_q,
+    input chg_iqc_regs_pkg::decode_t decode_q,
     // settings and state
-    input  ctrl_t                                                                             ctrl,
-    input  logic                      [  chg_iqc_pkg::NUM_CAUSES-1:0]                         irq_enable,
-    input  logic                      [       chg_iqc_pkg::REG_W-1:0]                         status_word,
-    input  chg_iqc_pkg::blk_cfg_t                                                             win_cfg,
+    input ctrl_t ctrl,
+    input logic [chg_iqc_pkg::NUM_CAUSES-1:0] irq_enable,
+    input logic [chg_iqc_pkg::REG_W-1:0] status_word,
+    input chg_iqc_pkg::blk_cfg_t win_cfg,
     // readback
-    input  snap_t                                                                             snap,
-    input  bank_t                                                                             active,
-    input  econst_t                                                                           active_e,
-    input  bank_t                                                                             shadow,
-    input  bank_t                                                                             last_good,
-    input  clamp_t                                                                            clamp_force,
+    input snap_t snap,
+    input bank_t active,
+    input econst_t active_e,
+    input bank_t shadow,
+    input bank_t last_good,
+    input clamp_t clamp_force,
     // events
-    input  logic                      [              CFG.samples-1:0]                         ovr_sticky,
-    input  logic                      [       chg_iqc_pkg::REG_W-1:0]                         verdict_word,
-    input  logic                      [       chg_iqc_pkg::REG_W-1:0]                         metric_word,
-    input  logic                      [chg_iqc_pkg::NUM_COUNTERS-1:0][chg_iqc_pkg::REG_W-1:0] counters,
-    input  logic                      [  chg_iqc_pkg::NUM_CAUSES-1:0]                         irq_status,
-    output logic                      [       chg_iqc_pkg::REG_W-1:0]                         read_data
+    input logic [CFG.samples-1:0] ovr_sticky,
+    input logic [chg_iqc_pkg::REG_W-1:0] verdict_word,
+    input logic [chg_iqc_pkg::REG_W-1:0] metric_word,
+    input logic [chg_iqc_pkg::NUM_COUNTERS-1:0][chg_iqc_pkg::REG_W-1:0] counters,
+    input logic [chg_iqc_pkg::NUM_CAUSES-1:0] irq_status,
+    output logic [chg_iqc_pkg::REG_W-1:0] read_data
 );
 
   import chg_iqc_pkg::*;
   import chg_iqc_regs_pkg::*;
 
-  localparam int TAPS   = CFG.taps;
+  localparam int TAPS = CFG.taps;
   localparam int COEF_W = CFG.coef_w;
   localparam int FIELDS = num_fields(CFG);
   localparam int WIDE_W = 2 * REG_W;
@@ -71,7 +71,7 @@ module chg_iqc_regs_read #(
   logic [REG_W-1:0] timing_word;
 
   always_comb begin
-    config_word = '0;
+    config_word                                       = '0;
     config_word[CONFIG_SAMPLES_LSB+:CONFIG_SAMPLES_W] = CONFIG_SAMPLES_W'(CFG.samples);
     config_word[CONFIG_WIDTH_LSB+:CONFIG_FIELD_W]     = CONFIG_FIELD_W'(CFG.width);
     config_word[CONFIG_TAPS_LSB+:CONFIG_FIELD_W]      = CONFIG_FIELD_W'(CFG.taps);
@@ -79,7 +79,7 @@ module chg_iqc_regs_read #(
   end
 
   always_comb begin
-    timing_word = '0;
+    timing_word                                       = '0;
     timing_word[TIMING_LATENCY_LSB+:TIMING_LATENCY_W] = TIMING_LATENCY_W'(LATENCY);
     timing_word[TIMING_LEAD_LSB+:TIMING_LEAD_W]       = TIMING_LEAD_W'(lead_beats(CFG));
     timing_word[TIMING_GUARD_LSB+:TIMING_GUARD_W]     = TIMING_GUARD_W'(GUARD_BEATS);
@@ -104,7 +104,7 @@ module chg_iqc_regs_read #(
   end
 
   always_comb begin
-    qual_word = '0;
+    qual_word                                                           = '0;
     qual_word[QUAL_LOW_POWER_LSB+:$bits(ctrl.qual.low_power)]           = ctrl.qual.low_power;
     qual_word[QUAL_IMPROPER_SHIFT_LSB+:$bits(ctrl.qual.improper_shift)] = ctrl.qual.improper_shift;
     qual_word[QUAL_REVERT_COUNT_LSB+:$bits(ctrl.qual.revert_count)]     = ctrl.qual.revert_count;
@@ -147,7 +147,7 @@ module chg_iqc_regs_read #(
   logic [ REG_W-1:0] stat_word;
 
   always_comb begin
-    info_word = '0;
+    info_word                               = '0;
     info_word[INFO_BLOCK_LOG2_LSB+:SHIFT_W] = win_cfg.gears[win_cfg.gear].block_log2;
     info_word[INFO_ENABLED]                 = win_cfg.enabled;
     info_word[INFO_MAGNITUDE]               = win_cfg.magnitude;
@@ -192,10 +192,9 @@ module chg_iqc_regs_read #(
   always_comb begin
     unique case (decode_q.word)
       WORD_W'(STAT_CLIP_COUNT): stat_word = REG_W'(snap.clip_count);
-      WORD_W'(STAT_SAT_COUNT):  stat_word = REG_W'(snap.sat_count);
-      WORD_W'(STAT_INFO):       stat_word = info_word;
-      default:                  stat_word = decode_q.word[0] ? wide_value[WIDE_W-1:REG_W]
-                                                             : wide_value[REG_W-1:0];
+      WORD_W'(STAT_SAT_COUNT): stat_word = REG_W'(snap.sat_count);
+      WORD_W'(STAT_INFO): stat_word = info_word;
+      default: stat_word = decode_q.word[0] ? wide_value[WIDE_W-1:REG_W] : wide_value[REG_W-1:0];
     endcase
   end
 
@@ -239,26 +238,26 @@ module chg_iqc_regs_read #(
 
   always_comb begin
     unique case (decode_q.sel)
-      SEL_ID:                                          read_data = ID_VALUE;
-      SEL_CONFIG:                                      read_data = config_word;
-      SEL_TIMING:                                      read_data = timing_word;
-      SEL_CTRL:                                        read_data = ctrl_word;
-      SEL_STATUS:                                      read_data = status_word;
-      SEL_IRQ_STATUS:                                  read_data = REG_W'(irq_status);
-      SEL_IRQ_ENABLE:                                  read_data = REG_W'(irq_enable);
-      SEL_OVR_STICKY:                                  read_data = REG_W'(ovr_sticky);
-      SEL_VERDICT:                                     read_data = verdict_word;
-      SEL_METRIC:                                      read_data = metric_word;
-      SEL_QUAL:                                        read_data = qual_word;
-      SEL_CLIP_LIMIT:                                  read_data = REG_W'(ctrl.qual.clip_limit);
-      SEL_GEAR:                                        read_data = gear_word;
-      SEL_COUNTER:                                     read_data = counter_word;
-      SEL_CLAMP, SEL_CLAMP_FORCE:                      read_data = REG_W'(clamp_value);
-      SEL_STAT_BLOCK:                                  read_data = stat_word;
+      SEL_ID: read_data = ID_VALUE;
+      SEL_CONFIG: read_data = config_word;
+      SEL_TIMING: read_data = timing_word;
+      SEL_CTRL: read_data = ctrl_word;
+      SEL_STATUS: read_data = status_word;
+      SEL_IRQ_STATUS: read_data = REG_W'(irq_status);
+      SEL_IRQ_ENABLE: read_data = REG_W'(irq_enable);
+      SEL_OVR_STICKY: read_data = REG_W'(ovr_sticky);
+      SEL_VERDICT: read_data = verdict_word;
+      SEL_METRIC: read_data = metric_word;
+      SEL_QUAL: read_data = qual_word;
+      SEL_CLIP_LIMIT: read_data = REG_W'(ctrl.qual.clip_limit);
+      SEL_GEAR: read_data = gear_word;
+      SEL_COUNTER: read_data = counter_word;
+      SEL_CLAMP, SEL_CLAMP_FORCE: read_data = REG_W'(clamp_value);
+      SEL_STAT_BLOCK: read_data = stat_word;
       SEL_STAT_LAG, SEL_ECONST:
       read_data = decode_q.word[0] ? wide_value[WIDE_W-1:REG_W] : wide_value[REG_W-1:0];
       SEL_BANK_ACTIVE, SEL_BANK_SHADOW, SEL_BANK_GOOD: read_data = REG_W'(coef_value);
-      default:                                         read_data = '0;
+      default: read_data = '0;
     endcase
   end
 

@@ -3,15 +3,15 @@
 // ============================================================================
 
 module chg_iqc_stats #(
-    parameter chg_iqc_pkg::chg_iqc_cfg_t CFG = chg_iqc_pkg::CFG_SELECTED,
-    parameter type out_t = logic,
-    parameter type snap_t = logic
+    parameter chg_iqc_pkg::chg_iqc_cfg_t CFG    = chg_iqc_pkg::CFG_SELECTED,
+    parameter type                       out_t  = logic,
+    parameter type                       snap_t = logic
 ) (
     input  logic  clk,
     input  logic  rst_n,
-    input  out_t  out,          // R6
+    input  out_t  out,        // R6
     output snap_t snap,
-    output logic  snap_valid    // first cycle of a new snapshot, E + SNAP_DELAY
+    output logic  snap_valid  // first cycle of a new snapshot, E + SNAP_DELAY
 );
 
   import chg_iqc_pkg::*;
@@ -63,8 +63,8 @@ module chg_iqc_stats #(
   // win_i[T-1+s] is sample s of the beat and win_i[T-1+s-k] the k-th valid
   // sample before it. The window moves on valid beats only, so the history
   // reaches across idle beats and is zero after reset.
-  sample_t         win_i    [SPAN];
-  sample_t         win_q    [SPAN];
+  sample_t         win_i     [SPAN];
+  sample_t         win_q     [SPAN];
   logic    [S-1:0] win_ovr;
   logic    [S-1:0] win_sat;
   logic            win_take;
@@ -110,12 +110,12 @@ module chg_iqc_stats #(
 
   // IQ and QI are the same product at lag 0, so QI starts at lag 1 in every
   // stage and the snapshot copies IQ(0) into QI(0).
-  sample_t          prod_i    [S];
-  sample_t          prod_q    [S];
-  product_t         prod_ii   [T][S];
-  product_t         prod_qq   [T][S];
-  product_t         prod_iq   [T][S];
-  product_t         prod_qi   [1:T-1][S];
+  sample_t          prod_i     [    S];
+  sample_t          prod_q     [    S];
+  product_t         prod_ii    [    T] [S];
+  product_t         prod_qq    [    T] [S];
+  product_t         prod_iq    [    T] [S];
+  product_t         prod_qi    [1:T-1] [S];
   logic     [S-1:0] prod_ovr;
   logic     [S-1:0] prod_sat;
   logic             prod_take;
@@ -157,18 +157,18 @@ module chg_iqc_stats #(
 
   beat_mean_t  beat_i_next;
   beat_mean_t  beat_q_next;
-  beat_lag_t   beat_ii_next [T];
-  beat_lag_t   beat_qq_next [T];
-  beat_lag_t   beat_iq_next [T];
-  beat_lag_t   beat_qi_next [1:T-1];
+  beat_lag_t   beat_ii_next   [    T];
+  beat_lag_t   beat_qq_next   [    T];
+  beat_lag_t   beat_iq_next   [    T];
+  beat_lag_t   beat_qi_next   [1:T-1];
   beat_count_t beat_clip_next;
   beat_count_t beat_sat_next;
   beat_mean_t  beat_i;
   beat_mean_t  beat_q;
-  beat_lag_t   beat_ii      [T];
-  beat_lag_t   beat_qq      [T];
-  beat_lag_t   beat_iq      [T];
-  beat_lag_t   beat_qi      [1:T-1];
+  beat_lag_t   beat_ii        [    T];
+  beat_lag_t   beat_qq        [    T];
+  beat_lag_t   beat_iq        [    T];
+  beat_lag_t   beat_qi        [1:T-1];
   beat_count_t beat_clip;
   beat_count_t beat_sat;
   logic        beat_take;
@@ -239,9 +239,9 @@ module chg_iqc_stats #(
   // The first beat of a window loads its terms, so a window cut by a restart
   // leaves nothing behind.
   function automatic mean_acc_t mean_add(mean_acc_t sum, beat_mean_t term, logic fresh);
-    mean_acc_t         base;
-    mean_acc_t         next;
-    logic [MEAN_W-1:0] wide;
+    mean_acc_t              base;
+    mean_acc_t              next;
+    logic      [MEAN_W-1:0] wide;
     base = fresh ? '0 : sum;
     wide = MEAN_W'(term);
     {next.carry, next.low} = {1'b0, base.low} + {1'b0, wide[MEAN_LOW_W-1:0]};
@@ -250,9 +250,9 @@ module chg_iqc_stats #(
   endfunction
 
   function automatic lag_acc_t lag_add(lag_acc_t sum, beat_lag_t term, logic fresh);
-    lag_acc_t         base;
-    lag_acc_t         next;
-    logic [LAG_W-1:0] wide;
+    lag_acc_t             base;
+    lag_acc_t             next;
+    logic     [LAG_W-1:0] wide;
     base = fresh ? '0 : sum;
     wide = LAG_W'(term);
     {next.carry, next.low} = {1'b0, base.low} + {1'b0, wide[LAG_LOW_W-1:0]};
@@ -270,10 +270,10 @@ module chg_iqc_stats #(
 
   mean_acc_t acc_i;
   mean_acc_t acc_q;
-  lag_acc_t  acc_ii  [T];
-  lag_acc_t  acc_qq  [T];
-  lag_acc_t  acc_iq  [T];
-  lag_acc_t  acc_qi  [1:T-1];
+  lag_acc_t  acc_ii   [    T];
+  lag_acc_t  acc_qq   [    T];
+  lag_acc_t  acc_iq   [    T];
+  lag_acc_t  acc_qi   [1:T-1];
   count_t    acc_clip;
   count_t    acc_sat;
   logic      acc_done;
@@ -318,10 +318,10 @@ module chg_iqc_stats #(
 
   mean_t  snap_i;
   mean_t  snap_q;
-  lag_t   snap_ii  [T];
-  lag_t   snap_qq  [T];
-  lag_t   snap_iq  [T];
-  lag_t   snap_qi  [1:T-1];
+  lag_t   snap_ii   [    T];
+  lag_t   snap_qq   [    T];
+  lag_t   snap_iq   [    T];
+  lag_t   snap_qi   [1:T-1];
   count_t snap_clip;
   count_t snap_sat;
 
@@ -440,7 +440,7 @@ module chg_iqc_stats #(
 
   // snapshot timing
   a_snap_after_last :
-  assert property (in_last |-> ##(SNAP_DELAY - LATENCY) snap_valid)
+  assert property (in_last |-> ##(SNAP_DELAY-LATENCY) snap_valid)
   else $error("chg_iqc_stats: window end without a snapshot");
 
   a_snap_from_last :
@@ -512,9 +512,10 @@ module chg_iqc_stats #(
 
   always_comb begin
     longint samples;
-    samples     = longint'(check_beats) * longint'(S);
-    check_split = (mean_total(acc_i) == MEAN_W'(check_i)) && (mean_total(acc_q) == MEAN_W'(check_q));
-    check_fit   = fits(check_i, MEAN_W) && fits(check_q, MEAN_W);
+    samples = longint'(check_beats) * longint'(S);
+    check_split = (mean_total(acc_i) == MEAN_W'(check_i)) &&
+        (mean_total(acc_q) == MEAN_W'(check_q));
+    check_fit = fits(check_i, MEAN_W) && fits(check_q, MEAN_W);
     check_bound = (check_beats <= CHECK_BEATS_MAX);
     check_bound &= in_bound(check_i, samples * CHECK_SAMPLE_MAX);
     check_bound &= in_bound(check_q, samples * CHECK_SAMPLE_MAX);

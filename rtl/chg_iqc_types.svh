@@ -23,29 +23,29 @@ typedef struct packed {
 
 // input register
 typedef struct packed {
-  logic                                 valid;
-  chg_iqc_tags_t                        tags;
-  logic [CFG.samples-1:0]               ovr;
-  chg_iqc_iq_t [CFG.samples-1:0]        x;
+  logic                          valid;
+  chg_iqc_tags_t                 tags;
+  logic [CFG.samples-1:0]        ovr;
+  chg_iqc_iq_t [CFG.samples-1:0] x;
 } chg_iqc_beat_t;
 
 // window register: x[TAPS-1+s] is sample s of the beat, x[TAPS-1+s-m] the
 // sample m before it
 typedef struct packed {
-  logic                                 valid;
-  chg_iqc_tags_t                        tags;
-  logic                                 swap;  // the active bank is loaded at this beat
-  logic [CFG.samples-1:0]               ovr;
+  logic                                     valid;
+  chg_iqc_tags_t                            tags;
+  logic                                     swap;   // the active bank is loaded at this beat
+  logic [CFG.samples-1:0]                   ovr;
   chg_iqc_iq_t [chg_iqc_pkg::span(CFG)-1:0] x;
 } chg_iqc_win_t;
 
 // output register, to the stream and the statistics
 typedef struct packed {
-  logic                                 valid;
-  chg_iqc_tags_t                        tags;
-  logic [CFG.samples-1:0]               ovr;
-  logic [CFG.samples-1:0]               sat;
-  chg_iqc_iq_t [CFG.samples-1:0]        z;
+  logic                          valid;
+  chg_iqc_tags_t                 tags;
+  logic [CFG.samples-1:0]        ovr;
+  logic [CFG.samples-1:0]        sat;
+  chg_iqc_iq_t [CFG.samples-1:0] z;
 } chg_iqc_out_t;
 
 // ----------------------------------------------------------------------------
@@ -58,9 +58,9 @@ typedef struct packed {
 } chg_iqc_tap_t;
 
 typedef struct packed {
-  logic signed [CFG.coef_w-1:0]         d_i;
-  logic signed [CFG.coef_w-1:0]         d_q;
-  chg_iqc_tap_t [CFG.taps-1:0]          w;
+  logic signed [CFG.coef_w-1:0] d_i;
+  logic signed [CFG.coef_w-1:0] d_q;
+  chg_iqc_tap_t [CFG.taps-1:0]  w;
 } chg_iqc_bank_t;
 
 // bank constant e = d + conj(d) * sum of w, at tap_frac fraction bits
@@ -79,9 +79,9 @@ typedef chg_iqc_clamp_field_t [chg_iqc_pkg::NUM_CLASSES-1:0] chg_iqc_clamp_t;
 
 // one field of the shadow bank, from the adaptation or software
 typedef struct packed {
-  logic                                       valid;
-  logic [chg_iqc_pkg::field_bits(CFG)-1:0]    field;
-  logic signed [CFG.coef_w-1:0]               value;
+  logic                                    valid;
+  logic [chg_iqc_pkg::field_bits(CFG)-1:0] field;
+  logic signed [CFG.coef_w-1:0]            value;
 } chg_iqc_field_wr_t;
 
 // bank actions at the end of a block's sequence
@@ -117,9 +117,9 @@ typedef struct packed {
 
 // block figures after the first pass
 typedef struct packed {
-  logic                                   valid;
-  logic [chg_iqc_pkg::NUM_REASONS-1:0]    reasons;
-  logic [chg_iqc_pkg::BOUND_W-1:0]        metric;
+  logic                                valid;
+  logic [chg_iqc_pkg::NUM_REASONS-1:0] reasons;
+  logic [chg_iqc_pkg::BOUND_W-1:0]     metric;
 } chg_iqc_figures_t;
 
 // guard decision, held from the figures until the sequence ends
@@ -136,11 +136,11 @@ typedef struct packed {
 // one field's error in the second pass: the increment of the field is the
 // error shifted right by shift + q
 typedef struct packed {
-  logic                                         valid;
-  logic                                         last;
-  logic [chg_iqc_pkg::field_bits(CFG)-1:0]      field;
-  logic signed [chg_iqc_pkg::err_w(CFG)-1:0]    error;
-  logic signed [chg_iqc_pkg::STEP_SHIFT_W-1:0]  shift;
+  logic                                        valid;
+  logic                                        last;
+  logic [chg_iqc_pkg::field_bits(CFG)-1:0]     field;
+  logic signed [chg_iqc_pkg::err_w(CFG)-1:0]   error;
+  logic signed [chg_iqc_pkg::STEP_SHIFT_W-1:0] shift;
 } chg_iqc_err_t;
 
 // ----------------------------------------------------------------------------
@@ -148,9 +148,9 @@ typedef struct packed {
 // ----------------------------------------------------------------------------
 
 typedef struct packed {
-  logic                                 enable;
-  logic                                 magnitude;
-  chg_iqc_pkg::gear_cfg_t [1:0]         gear;
-  chg_iqc_pkg::qual_cfg_t               qual;
-  chg_iqc_clamp_t                       clamp;  // staged, in force at the next commit
+  logic                         enable;
+  logic                         magnitude;
+  chg_iqc_pkg::gear_cfg_t [1:0] gear;
+  chg_iqc_pkg::qual_cfg_t       qual;
+  chg_iqc_clamp_t               clamp;      // staged, in force at the next commit
 } chg_iqc_ctrl_t;

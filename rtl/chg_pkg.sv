@@ -15,12 +15,14 @@ package chg_pkg;
   } chg_cfg_t;
 
   // shipped builds
+  // verilog_format: off
   localparam chg_cfg_t CFG_DEFAULT   = '{lanes: 8,  width: 12, coef_w: 18};
   localparam chg_cfg_t CFG_B2W8C14   = '{lanes: 2,  width: 8,  coef_w: 14};
   localparam chg_cfg_t CFG_B4W14C20  = '{lanes: 4,  width: 14, coef_w: 20};
   localparam chg_cfg_t CFG_B16W14C20 = '{lanes: 16, width: 14, coef_w: 20};
   localparam chg_cfg_t CFG_B16W8C14  = '{lanes: 16, width: 8,  coef_w: 14};
   localparam chg_cfg_t CFG_B2W14C20  = '{lanes: 2,  width: 14, coef_w: 20};
+  // verilog_format: on
 
   // build of the top when none is named (CHG_BUILD selects another)
 `ifdef CHG_BUILD
@@ -33,6 +35,7 @@ package chg_pkg;
   // Fixed figures
   // ==========================================================================
 
+  // verilog_format: off
   localparam int LATENCY        = 8;
   localparam int GUARD_WORDS    = 128;
   localparam int BLOCK_LOG2_MIN = 8;
@@ -57,6 +60,7 @@ package chg_pkg;
   localparam int FAR_LAG_W      = 2;
   localparam int STEP_SHIFT_W   = 6;
   localparam int DC_SHIFT       = 6;
+  // verilog_format: on
 
   // coefficient fields, in bank order
   localparam int FIELD_K = 0;
@@ -65,14 +69,17 @@ package chg_pkg;
   localparam int FIELD_B = 3;
 
   // freeze reasons, in status order
+  // verilog_format: off
   localparam int REASON_DISABLED   = 0;
   localparam int REASON_ABORTED    = 1;
   localparam int REASON_LOW_POWER  = 2;
   localparam int REASON_CLIPPING   = 3;
   localparam int REASON_DEGENERATE = 4;
   localparam int REASON_COHERENT   = 5;
+  // verilog_format: on
 
   // interrupt causes, in status order
+  // verilog_format: off
   localparam int CAUSE_BLOCK_DONE  = 0;
   localparam int CAUSE_SWAP        = 1;
   localparam int CAUSE_COMMIT_DONE = 2;
@@ -82,6 +89,7 @@ package chg_pkg;
   localparam int CAUSE_OVERRANGE   = 6;
   localparam int CAUSE_STREAM_GAP  = 7;
   localparam int CAUSE_OUT_SAT     = 8;
+  // verilog_format: on
 
   // ==========================================================================
   // Derived widths
@@ -146,8 +154,7 @@ package chg_pkg;
   endfunction
 
   function automatic int seq_len(chg_cfg_t cfg);
-    return 2 * cfg.lanes + SEQ_EXTRA
-        + hold_len(cfg);
+    return 2 * cfg.lanes + SEQ_EXTRA + hold_len(cfg);
   endfunction
 
   function automatic int metric_w(chg_cfg_t cfg);
@@ -170,32 +177,33 @@ package chg_pkg;
   } mag_cfg_t;
 
   typedef struct packed {
-    logic [SHIFT_W-1:0]                 block_log2;
-    logic [RUN_W-1:0]                   up_run;
-    logic [SHIFT_W-1:0]                 leak_shift;
-    step_cfg_t [NUM_FIELDS-1:0]         step;
-    mag_cfg_t [NUM_FIELDS-1:0]          mag;
-    logic [BOUND_W-1:0]                 good_bound;
-    logic [BOUND_W-1:0]                 revert_bound;
+    logic [SHIFT_W-1:0]         block_log2;
+    logic [RUN_W-1:0]           up_run;
+    logic [SHIFT_W-1:0]         leak_shift;
+    step_cfg_t [NUM_FIELDS-1:0] step;
+    mag_cfg_t [NUM_FIELDS-1:0]  mag;
+    logic [BOUND_W-1:0]         good_bound;
+    logic [BOUND_W-1:0]         revert_bound;
   } gear_cfg_t;
 
   typedef struct packed {
-    logic signed [5:0]    low_power;
-    logic [SHIFT_W-1:0]   degen_shift;
-    logic [SHIFT_W-1:0]   coh_shift;
-    logic [SHIFT_W-1:0]   mean_shift;
-    logic [SHIFT_W-1:0]   b_det_shift;
-    logic [SHIFT_W-1:0]   b_sens_shift;
-    logic [SHIFT_W-1:0]   s_sens_shift;
-    logic [COUNT_W-1:0]   clip_limit;
-    logic [3:0]           revert_count;
-    logic [15:0]          acq_updates;
+    logic signed [5:0]  low_power;
+    logic [SHIFT_W-1:0] degen_shift;
+    logic [SHIFT_W-1:0] coh_shift;
+    logic [SHIFT_W-1:0] mean_shift;
+    logic [SHIFT_W-1:0] b_det_shift;
+    logic [SHIFT_W-1:0] b_sens_shift;
+    logic [SHIFT_W-1:0] s_sens_shift;
+    logic [COUNT_W-1:0] clip_limit;
+    logic [3:0]         revert_count;
+    logic [15:0]        acq_updates;
   } qual_cfg_t;
 
   // ==========================================================================
   // Register map (byte addresses)
   // ==========================================================================
 
+  // verilog_format: off
   localparam logic [APB_ADDR_W-1:0] ADDR_ID          = 12'h000;
   localparam logic [APB_ADDR_W-1:0] ADDR_CONFIG      = 12'h004;
   localparam logic [APB_ADDR_W-1:0] ADDR_CTRL        = 12'h008;
@@ -219,6 +227,7 @@ package chg_pkg;
   localparam logic [APB_ADDR_W-1:0] ADDR_BANK_ACTIVE = 12'h800;
   localparam logic [APB_ADDR_W-1:0] ADDR_BANK_SHADOW = 12'h900;
   localparam logic [APB_ADDR_W-1:0] ADDR_BANK_GOOD   = 12'hA00;
+  // verilog_format: on
 
   localparam logic [REG_W-1:0] ID_VALUE = 32'h4348_4701;
 
@@ -230,15 +239,19 @@ package chg_pkg;
 
   // Step bounds (q_min, q_max, q_init) of K, G, S and B at C = 18 and eight
   // lanes. Every field moves with the coefficient width of other builds.
+  // verilog_format: off
   localparam int STEP_ACQ_BASE[NUM_FIELDS][3] = '{'{2, 12, 8}, '{6, 11, 8}, '{6, 11, 7}, '{2, 11, 7}};
   localparam int STEP_TRK_BASE[NUM_FIELDS][3] = '{'{0, 2, 2}, '{2, 6, 6}, '{3, 6, 6}, '{0, 3, 3}};
   localparam int STEP_BASE_COEF_W             = 18;
+  // verilog_format: on
 
+  // verilog_format: off
   localparam int ACQ_BLOCK_LOG2_RESET = 14;
   localparam int TRK_BLOCK_LOG2_RESET = 16;
   localparam int UP_RUN_RESET         = 2;
   localparam int TRK_UP_RUN_RESET     = 3;
   localparam int LEAK_SHIFT_RESET     = 0;
+  // verilog_format: on
 
   // Magnitude-mode shift bounds (shift_min, shift_span) for K, G, S and B.
   // The error and the coefficient scale alike with the build, so one set

@@ -112,19 +112,19 @@ module chg_regs #(
   // Access and errors
   // ==========================================================================
 
-  logic pready_q;
-  logic pslverr_q;
-  logic [REG_W-1:0] prdata_q;
-  logic access;
-  logic commit_request;
-  logic shadow_guarded;
-  logic shadow_locked;
-  logic clamp_inverted;
-  logic fault;
-  logic read_ok;
-  logic write_ok;
-  logic [REG_W-1:0] read_data;
-  clamp_t clamp_q;
+  logic               pready_q;
+  logic               pslverr_q;
+  logic   [REG_W-1:0] prdata_q;
+  logic               access;
+  logic               commit_request;
+  logic               shadow_guarded;
+  logic               shadow_locked;
+  logic               clamp_inverted;
+  logic               fault;
+  logic               read_ok;
+  logic               write_ok;
+  logic   [REG_W-1:0] read_data;
+  clamp_t             clamp_q;
 
   // first access cycle out of the per-block sequence
   assign access = psel && penable && !pready_q && !status.seq_busy;

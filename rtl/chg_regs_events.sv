@@ -3,9 +3,9 @@
 // ============================================================================
 
 module chg_regs_events #(
-    parameter chg_pkg::chg_cfg_t CFG = chg_pkg::CFG_DEFAULT,
-    parameter type verdict_t = logic,
-    parameter type decision_t = logic
+    parameter chg_pkg::chg_cfg_t CFG        = chg_pkg::CFG_DEFAULT,
+    parameter type               verdict_t  = logic,
+    parameter type               decision_t = logic
 ) (
     input  logic                                                      clk,
     input  logic                                                      rst_n,

@@ -28,7 +28,7 @@ module chg_reset_sync (
   // The checks start at the first edge that sees the reset input low, because
   // a random start state holds no reset values before that edge.
   /* verilator lint_off PROCASSINIT */
-  logic check_reset_seen = 1'b0;
+  logic       check_reset_seen = 1'b0;
   /* verilator lint_on PROCASSINIT */
   logic [1:0] check_edges;
   logic       check_reset_low;

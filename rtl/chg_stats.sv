@@ -42,8 +42,8 @@ module chg_stats #(
   // Word k held beside word k+1
   // ==========================================================================
 
-  sample_t next_y[LANES];
-  sample_t prev_y[LANES];
+  sample_t next_y     [LANES];
+  sample_t prev_y     [LANES];
   logic    prev_acc;
   logic    prev_valid;
   logic    prev_clip;
@@ -178,9 +178,9 @@ module chg_stats #(
   // term_acc and window_done, loaded from the same terms. The keep stops
   // synthesis from joining them again, which would put one flop with
   // thousands of loads ahead of the accumulator adders.
-  (* keep *) logic lane_acc  [LANES];
-  (* keep *) logic lane_clear[LANES];
-  (* keep *) logic lane_load [LANES];
+  (* keep *)logic lane_acc  [LANES];
+  (* keep *)logic lane_clear[LANES];
+  (* keep *)logic lane_load [LANES];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -484,17 +484,17 @@ module chg_stats #(
   // Single-adder references of the split sums. The all-lane references are
   // formed from the samples by the definition of each sum, apart from the
   // shared products, and registered beside the group sums.
-  logic        [POWER_W-1:0] power_check     [LANES];
-  logic        [ PAIR_W-1:0] pair_check      [LANES];
-  logic        [ PAIR_W-1:0] lag_check       [LANES];
-  logic        [ PAIR_W-1:0] far_check       [LANES];
-  logic        [  SUM_W-1:0] near_check;
-  logic        [  SUM_W-1:0] wide_check;
-  logic        [  SUM_W-1:0] near_check_word;
-  logic        [  SUM_W-1:0] wide_check_word;
-  logic        [  SUM_W-1:0] near_check_add;
-  logic        [  SUM_W-1:0] wide_check_add;
-  logic                      check_split;
+  logic [POWER_W-1:0] power_check     [LANES];
+  logic [ PAIR_W-1:0] pair_check      [LANES];
+  logic [ PAIR_W-1:0] lag_check       [LANES];
+  logic [ PAIR_W-1:0] far_check       [LANES];
+  logic [  SUM_W-1:0] near_check;
+  logic [  SUM_W-1:0] wide_check;
+  logic [  SUM_W-1:0] near_check_word;
+  logic [  SUM_W-1:0] wide_check_word;
+  logic [  SUM_W-1:0] near_check_add;
+  logic [  SUM_W-1:0] wide_check_add;
+  logic               check_split;
 
   function automatic logic signed [CHECK_W-1:0] sample_at(int position);
     if (position < LANES) begin
@@ -593,7 +593,7 @@ module chg_stats #(
   else $error("chg_stats: snapshot without a window end");
 
   a_snapshot_at_window_end :
-  assert property ($fell(out.acc) |-> ##(SNAP_DELAY - 1) snap_valid)
+  assert property ($fell(out.acc) |-> ##(SNAP_DELAY-1) snap_valid)
   else $error("chg_stats: window end without a snapshot");
 
   a_snapshot_held :

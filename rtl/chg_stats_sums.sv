@@ -47,12 +47,12 @@ module chg_stats_sums #(
   // Group sums
   // ==========================================================================
 
-  node_t near_padded[SUM_NODES*SUM_GROUP];
-  node_t wide_padded[SUM_NODES*SUM_GROUP];
-  node_t node_near_next[SUM_NODES];
-  node_t node_wide_next[SUM_NODES];
-  node_t node_near[SUM_NODES];
-  node_t node_wide[SUM_NODES];
+  node_t near_padded   [SUM_NODES*SUM_GROUP];
+  node_t wide_padded   [SUM_NODES*SUM_GROUP];
+  node_t node_near_next[          SUM_NODES];
+  node_t node_wide_next[          SUM_NODES];
+  node_t node_near     [          SUM_NODES];
+  node_t node_wide     [          SUM_NODES];
 
   // Lag 1 is the pair product and lag 4 at four lanes the lag product, so
   // only the flank and outer products are added for the all-lane sums.

@@ -266,13 +266,13 @@ module chg_tiadc #(
 
   chg_status_t status;
 
-  assign status.gear         = gear;
-  assign status.armed        = armed;
+  assign status.gear = gear;
+  assign status.armed = armed;
   assign status.swap_pending = swap_pending;
   assign status.commit_pending = commit_pending;
-  assign status.engine_owns  = blk_info.enabled || (seq_busy && snap.info.enabled) || swap_pending;
-  assign status.seq_busy     = seq_busy;
-  assign status.bad_run      = bad_run;
+  assign status.engine_owns = blk_info.enabled || (seq_busy && snap.info.enabled) || swap_pending;
+  assign status.seq_busy = seq_busy;
+  assign status.bad_run = bad_run;
 
   chg_regs #(
       .CFG       (CFG),
