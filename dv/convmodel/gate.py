@@ -58,14 +58,15 @@ GAIN_STEP_TOLERANCE = 0.001
 
 # Proposed defaults, equal to the reset values. Step bounds are (q_min,
 # q_max, q_init) per field K, G, S, B. Guard bounds are multiples of
-# LANES << (COEF_W - 1).
+# LANES << (COEF_W - 1). A DEGEN_SHIFT of None takes the build's reset,
+# 18 - 2*log2(LANES).
 PROPOSED = {
     "acq": {"block_log2": 14, "up_run": 2, "leak": 0,
-            "steps": [(2, 12, 8), (6, 11, 8), (6, 11, 7), (2, 11, 7)], "good": 1, "revert": 8},
+            "steps": [(2, 12, 8), (6, 11, 8), (6, 11, 7), (2, 11, 7)], "good": 4, "revert": 8},
     "trk": {"block_log2": 16, "up_run": 3, "leak": 0,
-            "steps": [(0, 2, 2), (2, 6, 6), (3, 6, 6), (0, 3, 3)], "good": 1, "revert": 8},
+            "steps": [(0, 2, 2), (2, 6, 6), (3, 6, 6), (0, 3, 3)], "good": 4, "revert": 8},
     "acq_updates": 64, "revert_count": 4, "freeze": (10, 4, 10),
-    "low_power": 4, "degen_shift": 6, "coh_shift": 4, "mean_shift": 6,
+    "low_power": 4, "degen_shift": None, "coh_shift": 4, "mean_shift": 6,
 }
 
 
@@ -96,7 +97,10 @@ def gear_writes(gears, lanes, coef_w, width):
         writes.append((base + 0x18, int(gear["revert"] * unit) & 0xFFFFFFFF))
     writes.append((GUARD, gears["revert_count"] | (gears["acq_updates"] << 16)))
     writes.append((FREEZE, sum(value << (8 * index) for index, value in enumerate(gears["freeze"]))))
-    writes.append((QUAL, (gears["low_power"] & 0x3F) | (gears["degen_shift"] << 8)
+    degen_shift = gears.get("degen_shift")
+    if degen_shift is None:
+        degen_shift = 18 - 2 * (lanes.bit_length() - 1)
+    writes.append((QUAL, (gears["low_power"] & 0x3F) | (degen_shift << 8)
                    | (gears["coh_shift"] << 16) | (gears["mean_shift"] << 24)))
     return writes
 

@@ -17,6 +17,7 @@ __extension__ typedef __int128 wide_t;
 #define SNAP_DELAY            5
 #define HOLD_EXTRA            3
 #define MEAN_FRAC             4
+#define DC_SHIFT              6
 #define G_SHIFT               5
 #define Q_TOP                 31
 #define BAD_RUN_MAX           15u
@@ -271,7 +272,7 @@ int chg_ref_error(int lanes, int width, int coef_w,
   wide_t sum_pr = 0, sum_fr = 0, sum_mean = 0;
   wide_t p, p_raw, a_pair, a_far, a_mean;
   wide_t r0, r1, r2, rd, rn, rw;
-  wide_t w_gp, w_g1, w_gd, w_s1, w_sd, w_bp, w_b1, w_bd;
+  wide_t w_gp, w_g1, w_gd, w_s1, w_sd, w_sf, w_bp, w_b1, w_bd;
   wide_t weight[3][FIELDS];
   wide_t cross[3][FIELDS][FIELDS];
   wide_t entry[LANES_MAX];
@@ -333,6 +334,9 @@ int chg_ref_error(int lanes, int width, int coef_w,
   w_gd = rd;
   w_s1 = sat_symmetric(r0 - r2, weight_w);
   w_sd = two ? 0 : sat_symmetric(rn - rw, weight_w);
+  /* Below sixteen lanes the far term of e_s adds noise and no view of the
+   * skew that the pair term lacks, so it is weighted by zero there. */
+  w_sf = lanes == 16 ? w_sd : 0;
   w_bp = sat_symmetric(4 * r1, weight_w);
   w_b1 = two ? 0 : sat_symmetric(r0 + r2, weight_w);
   w_bd = sat_symmetric(rn + rw, weight_w);
@@ -394,7 +398,7 @@ int chg_ref_error(int lanes, int width, int coef_w,
   /* Bound on the row sum of S with G and B held, one product for two. The
    * pair term of e_s carries R0, up to twice its normalized unit, so the
    * bound takes 8 where the plain gradient would take 4. */
-  s_span = magnitude_of(w_s1) + magnitude_of(w_sd);
+  s_span = magnitude_of(w_s1) + magnitude_of(w_sf);
   s_row  = 8 * product(s_span, s_span, err_frac, row_w);
 
   b_freeze = norm.valid &&
@@ -420,7 +424,8 @@ int chg_ref_error(int lanes, int width, int coef_w,
   if (clip_count > clip_limit)
     reasons |= CHG_FREEZE_CLIPPING;
   if (degenerate(sum_power, sum_lag, degen_shift) ||
-      degenerate(sum_pw, sum_lg, degen_shift))
+      degenerate(sum_pw, sum_lg, degen_shift) ||
+      sum_pw < shift_down(sum_power, DC_SHIFT))
     reasons |= CHG_FREEZE_DEGENERATE;
 
   if (p_raw > 0) {
@@ -464,7 +469,7 @@ int chg_ref_error(int lanes, int width, int coef_w,
     wide_t es;
 
     /* S gradient, its pair difference taken without the neighbours' gain */
-    es = sat_symmetric(trunc_shift(w_s1 * e1s, err_frac) + trunc_shift(w_sd * edm, err_frac),
+    es = sat_symmetric(trunc_shift(w_s1 * e1s, err_frac) + trunc_shift(w_sf * edm, err_frac),
                        err_w);
     wide_t gb;
 
@@ -845,7 +850,7 @@ static void gear_reset(struct chg_model *m, struct gear *gear, int tracking)
     gear->shift_min[field]  = (unsigned)(tracking ? mag_trk_reset : mag_acq_reset)[field][0];
     gear->shift_span[field] = (unsigned)(tracking ? mag_trk_reset : mag_acq_reset)[field][1];
   }
-  gear->good_bound   = (unsigned)m->lanes << (m->coef_w - 1);
+  gear->good_bound   = (unsigned)m->lanes << (m->coef_w + 1);
   gear->revert_bound = (unsigned)m->lanes << (m->coef_w + 2);
 }
 
@@ -893,7 +898,7 @@ void chg_model_reset(void *handle)
   m->block_log2 = m->gears[0].block_log2;
 
   m->low_power     = 4;
-  m->degen_shift   = 6u;
+  m->degen_shift   = CHG_QUAL_DEGEN_SHIFT_RESET(log2_of(lanes));
   m->coh_shift     = 4u;
   m->mean_shift    = 6u;
   m->b_det_shift   = 10u;
@@ -1439,7 +1444,6 @@ static void decide(struct chg_model *m, unsigned *causes)
 
     if (revert) {
       memcpy(m->shadow, m->good, sizeof m->shadow);
-      m->armed        = 0;
       m->bad_run      = 0u;
       m->update_count = 0u;
       memcpy(m->carry, m->good_carry, sizeof m->carry);

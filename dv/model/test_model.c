@@ -291,7 +291,8 @@ static void test_error_formulas(struct bench *b)
      * pair term of S is the pair difference less a quarter of the
      * neighbours' power difference (400, -300, 200, -300). At four lanes the
      * far sums at +-3 fall on the pair distances, and B's row sum is 18.625.
-     * S's row bound is 8 * 1.25^2 = 12.5, shift 7. The G and B fit keeps det
+     * Below sixteen lanes e_s drops its far term, so S's row bound is
+     * 8 * 0.75^2 = 4.5, shift 6, while B keeps it. The G and B fit keeps det
      * 4.5 against h_G P^2 = 4.5, so nothing is frozen, and every lag-3 block
      * holds the alternating B. Net of G, h_GB is 5.25 against c_P(G, B) = 4,
      * so e_b takes -1.25/4 on e_g and 2.5/4 on the pair sums (400 and 100
@@ -300,8 +301,8 @@ static void test_error_formulas(struct bench *b)
       { 4194704, 4193904, 4194304, 4194304 },
       { 2097352, 2096952, 2097252, 2097052 },
       { 300, -300, 0, 0 }, 4194304, -4194304, 0x1040,
-      { 400, -400, 0, 0 }, { 600, -375, 150, -375 }, { -63, 125, -62, 0 }, { 5, 7, 8 },
-      2550 },
+      { 400, -400, 0, 0 }, { 300, -225, 150, -225 }, { -63, 125, -62, 0 }, { 5, 6, 8 },
+      1950 },
     /* A tone at a sixth of the full rate on two lanes: R(1) 0.5, R(2) -0.5,
      * R(3) -1. B's weights equal G's (2 cos w = 1), det is zero and B is
      * frozen. Both neighbours are one lane, so the pair term of S is the
@@ -318,6 +319,74 @@ static void test_error_formulas(struct bench *b)
 
   for (index = 0; index < sizeof cases / sizeof cases[0]; index++)
     check_error_case(b, &cases[index]);
+}
+
+/* Far term of e_s at eight and sixteen lanes. Unit power on every lane,
+ * R(d-1) 0.5 and the far sums +300 and -300 on lanes 0 and 1 at lag 2, so
+ * w_d(S) is 0.5 and only the far difference moves e_s. Sixteen lanes take
+ * it at that weight and S's row bound 8 * 1.5^2 = 18 (shift 8), eight lanes
+ * weight it by zero and keep 8 (shift 7). */
+static void test_far_term(struct bench *b)
+{
+  static const int builds[2][3] = { { 8, 0, 7 }, { 16, 150, 8 } };
+  long long zero[16] = { 0 }, power[16], far[16] = { 0 };
+  int       k_active[16] = { 0 };
+  int       e_k[16], e_g[16], e_s[16], e_b[16], shift[4], expected[16];
+  long long metric;
+  int       lanes, lane, index, match;
+
+  for (index = 0; index < 2; index++) {
+    lanes = builds[index][0];
+    for (lane = 0; lane < lanes; lane++) {
+      power[lane]    = 4194304;
+      expected[lane] = 0;
+    }
+    far[0] = 300;
+    far[1] = -300;
+    expected[0] = builds[index][1];
+    expected[1] = -builds[index][1];
+    expected[2] = -builds[index][1];
+    expected[3] = builds[index][1];
+
+    chg_ref_error(lanes, 12, 18, 8, 2, 1, 0, 0, zero, power, zero, zero, zero, far,
+                  (long long)lanes * 2097152, 0, k_active, 4, 6, 4, 2, 16, 10, 4, 10,
+                  e_k, e_g, e_s, e_b, shift, &metric);
+    CHECK(b, shift[CHG_FIELD_S] == builds[index][2], "%d lanes: S shift %d, expected %d",
+          lanes, shift[CHG_FIELD_S], builds[index][2]);
+    match = 1;
+    for (lane = 0; lane < lanes; lane++)
+      match &= e_s[lane] == expected[lane];
+    CHECK(b, match, "%d lanes: e_s %d %d %d %d, expected %d %d %d %d", lanes,
+          e_s[0], e_s[1], e_s[2], e_s[3], expected[0], expected[1], expected[2], expected[3]);
+  }
+}
+
+/* DC of 100 LSB on eight lanes with white noise of power 50 or 400 per
+ * sample, n = 8, DEGEN_SHIFT 12. Neither lag test trips, and the lane means
+ * freeze the block only while the noise lies more than 18 dB below the DC. */
+static void test_dc_freeze(struct bench *b)
+{
+  static const long long noise[2] = { 50, 400 };
+  long long mean[8], power[8], pair[8], lag[8], alt[8] = { 0 }, far[8];
+  int       k_active[8] = { 0 };
+  int       e_k[8], e_g[8], e_s[8], e_b[8], shift[4];
+  long long metric;
+  int       verdict, lane, index;
+
+  for (index = 0; index < 2; index++) {
+    for (lane = 0; lane < 8; lane++) {
+      mean[lane]  = 256 * 100;
+      power[lane] = 256 * (10000 + noise[index]);
+      pair[lane]  = 256 * 10000;
+      lag[lane]   = 256 * 10000;
+      far[lane]   = 256 * 10000;
+    }
+    verdict = chg_ref_error(8, 12, 18, 8, 2, 1, 0, 0, mean, power, pair, lag, alt, far,
+                            8 * 256 * 10000, 8 * 256 * 10000, k_active, 4, 12, 4, 6, 16, 10, 4,
+                            10, e_k, e_g, e_s, e_b, shift, &metric);
+    CHECK(b, ((verdict & CHG_FREEZE_DEGENERATE) != 0) == (index == 0),
+          "DC with noise of power %lld: verdict 0x%X", noise[index], verdict);
+  }
 }
 
 /* Coherent test on the raw mean spread. Every lane carries white noise of
@@ -673,11 +742,11 @@ static void test_reset_values(struct bench *b)
   CHECK(b, reg_read(b, CHG_STATUS) == 0x000E0000u, "STATUS");
   CHECK(b, reg_read(b, CHG_IRQ_ENABLE) == 0u, "IRQ_ENABLE");
   CHECK(b, reg_read(b, CHG_VERDICT) == 0u, "VERDICT");
-  CHECK(b, reg_read(b, CHG_QUAL) == 0x06040604u, "QUAL");
+  CHECK(b, reg_read(b, CHG_QUAL) == 0x06040C04u, "QUAL");
   CHECK(b, reg_read(b, CHG_CLIP_LIMIT) == 16u, "CLIP_LIMIT");
   CHECK(b, reg_read(b, CHG_GUARD) == 0x00400004u, "GUARD");
   CHECK(b, reg_read(b, CHG_FREEZE) == 0x000A040Au, "FREEZE");
-  CHECK(b, reg_read(b, CHG_GEAR_ACQ + CHG_GEAR_GOOD_BOUND) == 0x100000u, "GOOD_BOUND");
+  CHECK(b, reg_read(b, CHG_GEAR_ACQ + CHG_GEAR_GOOD_BOUND) == 0x400000u, "GOOD_BOUND");
   CHECK(b, reg_read(b, CHG_GEAR_TRK + CHG_GEAR_REVERT_BOUND) == 0x800000u, "REVERT_BOUND");
   CHECK(b, reg_read(b, CHG_CLAMP_MIN(CHG_FIELD_G)) == 0xFFFE0000u, "G_MIN");
   CHECK(b, reg_read(b, CHG_CLAMP_FORCE_MAX(CHG_FIELD_S)) == 0x1FFFFu, "S_MAX in force");
@@ -698,24 +767,24 @@ static void test_gear_reset(struct bench *b)
 {
   static const struct gear_words builds[] = {
     { 8, 12, 18,
-      { 0x20Eu, 0x080C02u, 0x080B06u, 0x070B06u, 0x070B02u, 0x100000u, 0x800000u },
-      { 0x310u, 0x020200u, 0x060602u, 0x060603u, 0x030300u, 0x100000u, 0x800000u } },
+      { 0x20Eu, 0x080C02u, 0x080B06u, 0x070B06u, 0x070B02u, 0x400000u, 0x800000u },
+      { 0x310u, 0x020200u, 0x060602u, 0x060603u, 0x030300u, 0x400000u, 0x800000u } },
     /* every field 4 lower, limited at 0 */
     { 2, 8, 14,
-      { 0x20Eu, 0x040800u, 0x040702u, 0x030702u, 0x030700u, 0x004000u, 0x020000u },
-      { 0x310u, 0x000000u, 0x020200u, 0x020200u, 0x000000u, 0x004000u, 0x020000u } },
+      { 0x20Eu, 0x040800u, 0x040702u, 0x030702u, 0x030700u, 0x010000u, 0x020000u },
+      { 0x310u, 0x000000u, 0x020200u, 0x020200u, 0x000000u, 0x010000u, 0x020000u } },
     /* every field 2 higher, the tracking floors of G and S 2 lower again */
     { 4, 14, 20,
-      { 0x20Eu, 0x0A0E04u, 0x0A0D08u, 0x090D08u, 0x090D04u, 0x200000u, 0x1000000u },
-      { 0x310u, 0x040402u, 0x080802u, 0x080803u, 0x050502u, 0x200000u, 0x1000000u } },
+      { 0x20Eu, 0x0A0E04u, 0x0A0D08u, 0x090D08u, 0x090D04u, 0x800000u, 0x1000000u },
+      { 0x310u, 0x040402u, 0x080802u, 0x080803u, 0x050502u, 0x800000u, 0x1000000u } },
     /* every field 2 higher, the skew floor 2 lower and K raised at 16 lanes */
     { 16, 14, 20,
-      { 0x20Eu, 0x0A0E07u, 0x0A0D08u, 0x090D06u, 0x090D04u, 0x800000u, 0x4000000u },
-      { 0x310u, 0x070706u, 0x080804u, 0x080803u, 0x050502u, 0x800000u, 0x4000000u } },
+      { 0x20Eu, 0x0A0E07u, 0x0A0D08u, 0x090D06u, 0x090D04u, 0x2000000u, 0x4000000u },
+      { 0x310u, 0x070706u, 0x080804u, 0x080803u, 0x050502u, 0x2000000u, 0x4000000u } },
     /* every field 4 lower, K raised at 16 lanes */
     { 16, 8, 14,
-      { 0x20Eu, 0x040801u, 0x040702u, 0x030700u, 0x030700u, 0x020000u, 0x100000u },
-      { 0x310u, 0x010100u, 0x020200u, 0x020200u, 0x000000u, 0x020000u, 0x100000u } }
+      { 0x20Eu, 0x040801u, 0x040702u, 0x030700u, 0x030700u, 0x080000u, 0x100000u },
+      { 0x310u, 0x010100u, 0x020200u, 0x020200u, 0x000000u, 0x080000u, 0x100000u } }
   };
   size_t   index;
   unsigned word, seen;
@@ -752,6 +821,27 @@ static void test_gear_mag_reset(struct bench *b)
     reg_write(b, CHG_GEAR_TRK + CHG_GEAR_MAG, 0xFFFFFFFFu);
     trk = reg_read(b, CHG_GEAR_TRK + CHG_GEAR_MAG);
     CHECK(b, trk == 0xFFFFFFFFu, "GEAR MAG written 0x%X", trk);
+    chg_model_free(b->model);
+  }
+}
+
+/* DEGEN_SHIFT resets to 18 - 2*log2(LANES) */
+static void test_qual_reset(struct bench *b)
+{
+  static const unsigned builds[][4] = {
+    {  2,  8, 14, 0x06041004u },
+    {  4, 14, 20, 0x06040E04u },
+    {  8, 12, 18, 0x06040C04u },
+    { 16, 14, 20, 0x06040A04u }
+  };
+  size_t   index;
+  unsigned seen;
+
+  for (index = 0; index < sizeof builds / sizeof builds[0]; index++) {
+    bench_open(b, (int)builds[index][0], (int)builds[index][1], (int)builds[index][2]);
+    seen = reg_read(b, CHG_QUAL);
+    CHECK(b, seen == builds[index][3], "%u lanes QUAL 0x%X, expected 0x%X",
+          builds[index][0], seen, builds[index][3]);
     chg_model_free(b->model);
   }
 }
@@ -910,6 +1000,65 @@ static void test_guard_state(struct bench *b)
   for (blocks = 0; blocks < 10 && reg_read(b, CHG_COUNTER(CHG_CNT_UPDATES)) == updates; blocks++)
     run_blocks(b, 1);
   CHECK(b, reg_read(b, CHG_STATUS) & CHG_STATUS_GEAR, "no gear change above ACQ_UPDATES");
+  chg_model_free(b->model);
+}
+
+/* ============================================================================
+ * Repeated reverts on noise at n = 8
+ * ============================================================================ */
+
+/* Once armed, every block is made bad. The guard must revert after every
+ * REVERT_COUNT qualified blocks and stay armed, and each revert must load
+ * the shadow bank from the last-good bank. */
+static void test_guard_reverts(struct bench *b)
+{
+  const unsigned revert_count = 2u;
+  unsigned verdict, status, bad = 0u;
+  int      block, reverts = 0, lane, field, same;
+
+  bench_open(b, 8, 12, 18);
+  b->noise = 1;
+  reg_write(b, CHG_GEAR_ACQ + CHG_GEAR_BLOCK, 8u | 3u << CHG_GEAR_UP_RUN_SHIFT);
+  reg_write(b, CHG_GEAR_ACQ + CHG_GEAR_GOOD_BOUND, 0xFFFFFFFFu);
+  reg_write(b, CHG_GUARD, 0xFFFFu << CHG_GUARD_ACQ_UPDATES_SHIFT | revert_count);
+  reg_write(b, CHG_CTRL, CHG_CTRL_ENABLE);
+  run_blocks(b, 5);
+  CHECK(b, reg_read(b, CHG_STATUS) & CHG_STATUS_ARMED, "not armed before the bad blocks");
+
+  reg_write(b, CHG_GEAR_ACQ + CHG_GEAR_GOOD_BOUND, 0u);
+  reg_write(b, CHG_GEAR_ACQ + CHG_GEAR_REVERT_BOUND, 0u);
+
+  /* Each block is decided before the next one starts, so the first
+   * decision read preceded the bound writes. */
+  for (block = 0; block < 12; block++) {
+    if (block > 0)
+      run_to_block_start(b);
+    verdict = reg_read(b, CHG_VERDICT);
+    status  = reg_read(b, CHG_STATUS);
+    if (!(verdict & CHG_VERDICT_QUALIFIED)) {
+      CHECK(b, 0, "bad block %d not qualified, verdict 0x%X", block, verdict);
+      continue;
+    }
+    if (verdict & CHG_VERDICT_GOOD) {
+      CHECK(b, block == 0, "block %d good under a zero bound", block);
+      continue;
+    }
+    bad++;
+    CHECK(b, ((verdict & CHG_VERDICT_REVERT) != 0) == (bad >= revert_count),
+          "block %d after %u bad blocks, verdict 0x%X", block, bad, verdict);
+    CHECK(b, status & CHG_STATUS_ARMED, "block %d disarmed, verdict 0x%X", block, verdict);
+    if (!(verdict & CHG_VERDICT_REVERT))
+      continue;
+
+    same = 1;
+    for (lane = 0; lane < 8; lane++)
+      for (field = 0; field < 4; field++)
+        same &= chg_model_bank(b->model, 1, lane, field) == chg_model_bank(b->model, 2, lane, field);
+    CHECK(b, same, "revert in block %d did not load the last-good bank", block);
+    reverts++;
+    bad = 0u;
+  }
+  CHECK(b, reverts >= 5, "%d reverts in 12 blocks", reverts);
   chg_model_free(b->model);
 }
 
@@ -1074,6 +1223,8 @@ int main(void)
   test_fir(&bench);
   test_error_no_power(&bench);
   test_error_formulas(&bench);
+  test_far_term(&bench);
+  test_dc_freeze(&bench);
   test_coherent_spread(&bench);
   test_weakest_tones(&bench);
   test_adapt_exponent(&bench);
@@ -1084,12 +1235,14 @@ int main(void)
   test_reset_values(&bench);
   test_gear_reset(&bench);
   test_gear_mag_reset(&bench);
+  test_qual_reset(&bench);
   test_errors(&bench);
   test_input_events(&bench);
   test_first_step(&bench);
   test_block_timing(&bench);
   test_commit(&bench);
   test_guard_state(&bench);
+  test_guard_reverts(&bench);
 
   printf("%d passed, %d failed\n", bench.passed, bench.failed);
   return bench.failed != 0;
