@@ -77,8 +77,8 @@ lint             ``make lint``            yes  Verilator -Wall and slang, six bu
 model self-test  ``make model-test``      yes  ``test_model.c``
 unit tests       ``make unit-test``       yes  ``unit.list``, seven runs of two benches on
                                                four builds
-top tests        ``make top-test``        yes  ``regress.list``, 203 runs on six builds,
-                                               178 pass and 25 known failures
+top tests        ``make top-test``        yes  ``regress.list``, 216 runs on six builds,
+                                               190 pass and 26 known failures
 Verilator tests  ``make verilator-test``  yes  ``verilator.list``, 15 top and 4 unit runs
 elaboration      ``make elab``            yes  synthesis elaboration check, six builds
 mutants          ``make mutants``         yes  48 rows, 44 killed, four proved
@@ -88,7 +88,7 @@ algorithm gate   ``make gate``            no   results in design specification s
 misadjustment    ``make misadjust``       no   results in design specification section 9.1
 RTL targets      ``make targets``         no   design specification section 9.3, and the
                                                bandwidth case below
-long tests       ``make long-test``       no   ``long.list``, 228 top runs
+long tests       ``make long-test``       no   ``long.list``, 234 top runs
 synthesis        ``make synth``           no   default build and b16w14c20
 coverage         ``make coverage``        yes  97.42% of lines, 97.20% of branches, 50 of
                                                50 cover points hit
@@ -100,8 +100,10 @@ The known failures of ``regress.list`` are six runs of ``bandwidth`` and
 four of ``g3_switch`` (B, and with it G or K, ends away from its
 least-squares value), twelve runs of ``outlier`` (the other lanes' mean
 passes delta/LANES + 1 LSB on the way in, or the outlier does not close a
-quarter of its distance) and three ``loop`` runs of the 8-bit builds (G or S
-of some lanes against the sign of their mismatch). These are the results on
+quarter of its distance), three ``loop`` runs of the 8-bit builds (G or S
+of some lanes against the sign of their mismatch) and one ``near_tone`` run
+(near 2*fs/16 in blocks of 2^10 the tone's partial cycles in the lane means
+keep K from converging). These are the results on
 the final design, and the ``bandwidth``, ``g3_switch`` and ``outlier`` runs
 are the checks of the revised bandwidth estimate. ``known_failures.list``
 also names eight runs of ``long.list``, four of ``bandwidth`` and two each
@@ -170,6 +172,16 @@ gears and the last changes of the common-mode hold, ended 3.14 dB above the
 optimum and settled after 0.375M samples per lane on a steady level that
 fell only 0.4 dB over its last 6M words.
 
+The measure test also reads VERDICT after every block decided in the last
+quarter of its run, and ``rtl_targets.py`` reports the good blocks among the
+qualified ones as the figure "last-good written". The reset GOOD_BOUND lies
+above the metric of every steady tracking block (design specification,
+section 7), so the figure fails for a case with a qualified block there that
+is not good, or with no qualified block at all. Each good block loads the
+last-good bank from the active bank, so a revert in steady state goes back no
+further than the block before it. Every such block of every case was good,
+12 of 12 in each case and 32 of 32 in case k.
+
 3. Tests
 ========
 
@@ -181,11 +193,13 @@ which the design review names the test.
 Test          Level  Builds      Checks                                                      Finding
 ============  =====  ==========  ==========================================================  =======
 test_model    model  model only  lane filter rounding (ties to even) and saturation, error   none
-                                 formulas, coherent spread test and the weakest caught
-                                 tones, step exponent and shift rule, common-mode hold,
-                                 latency, reset values and gear words, APB errors, input
-                                 events, guard state, first step, block timing, commit
-                                 landing
+                                 formulas, far term of e_s at eight and sixteen lanes, DC
+                                 share of the degenerate test, coherent spread test and the
+                                 weakest caught tones, step exponent and shift rule,
+                                 common-mode hold, latency, reset values and gear words,
+                                 DEGEN_SHIFT reset of each lane count, APB errors, input
+                                 events, guard state, repeated reverts, first step, block
+                                 timing, commit landing
 chg_error_tb  unit   default,    500 snapshots (zero, DC, alternating, full scale, tiny,     R1, R2,
                      b2w8c14,    huge, sparse, tones, white, low-band and colored noise)     R11, G1
                      b4w14c20,   with random QUAL and FREEZE: verdict, reasons, b_freeze,
@@ -229,6 +243,10 @@ random          all                  500000 and 250000 cycles of mixed APB traff
                                      with gaps, overrange and full scale, refused writes, resets
 tones           default, b2w8c14,    tones at k*fs/(2*LANES) of both parities, fs/16 with fs/8, DC   R6
                 b16w14c20            with the lowest tone: frozen as degenerate, no update
+dc_alias        default, b16w14c20   tone exactly at fs/LANES 22 dB above white noise (-40 and -62   none
+                                     dBFS at 14 bits, 12 dB higher at 12 bits), reset settings,
+                                     enabled from reset: every enabled block frozen as degenerate
+                                     and not for low power, no update, reset bank held
 s1_coherent     default              noise with a tone of power 0.1 at fs/16: each enabled block     S1
                                      frozen as coherent, bank held
 clip_burst      default, b2w8c14,    overrange bursts inside the window, across its start or end,    none
@@ -241,8 +259,13 @@ gear_length     default, b4w14c20,   gear change after ACQ_UPDATES, tracking BLO
                 b16w8c14             decision or at a start edge, a commit returns to acquisition
 reset_converge  default, b2w8c14     resets during convergence, in the per-block sequence and in a   none
                                      window, write in the first cycle after reset, restart
-r9_revert       default, b16w14c20,  revert with the reset guard bounds in each gear: METRIC,        R9
-                b16w8c14             BAD_RUN, ARMED, counters, last-good bank in force
+r9_revert       default, b16w14c20,  reset guard bounds read back, three reverts in each gear on a   R9
+                b16w8c14             step of the lane gains, ARMED kept: METRIC, BAD_RUN, GEAR,
+                                     counters, every coefficient of the last-good bank in force
+                                     after each revert. The active bank is read back in every
+                                     block, GOOD is held to the reset GOOD_BOUND, and the lane
+                                     sum of each field and B's alternating carry must stay
+                                     within LANES/2 of reset
 loop            all                  closed loop on gain, offset and skew mismatch into tracking:    none
                                      error down 20 dB (within 1.5 dB of the least-squares bank's
                                      error on the 8-bit builds), no revert, fields against the
@@ -279,8 +302,22 @@ g6_gap          b2w8c14, b2w14c20    invalid word on the word after the window's
                                      2^10: the first sets the reason aborted and SNAP_INFO aborted
                                      and leaves UPDATES and the active bank unchanged, the second
                                      qualifies and updates
+near_tone       default, b2w8c14,    tone at -1 dBFS with gain, offset, skew and bandwidth           none
+                b16w14c20            mismatch, blocks of 2^10, ACQ_UPDATES 16: on the multiple of
+                                     fs/(2*LANES) or inside its degenerate band every enabled block
+                                     frozen as degenerate with no update, then 0.01408/LANES away
+                                     from it three blocks in four qualify and the interleaving
+                                     error falls by 12 dB in 48 blocks
+revert_again    default, b2w14c20,   noise over 0.02 to 0.08 at -16 dBFS into tracking, tones at     none
+                b16w14c20            0.20 and 0.30 of the full rate (each on the other's image),
+                                     then the noise again, guard bounds written: GOOD, REVERT,
+                                     BAD_RUN and ARMED of every block against the guard rules, a
+                                     revert after every REVERT_COUNT bad blocks with ARMED kept,
+                                     the last-good bank in force after each, the error back within
+                                     3 dB of its level before the tones
 measure         no list              replays a converter-model file and records the output for       none
-                                     ``make targets``
+                                     ``make targets``, counts the good blocks decided in the last
+                                     quarter of the run
 ==============  ===================  ==============================================================  =======
 
 The colored noise of ``bandwidth``, ``tracking_long``, ``outlier`` and
@@ -293,7 +330,26 @@ the input words and their ideal samples, independently of the model.
 beside the bank's. ``g3_switch`` passes a tone and then windowed-sinc
 filtered white noise through the same front end, with levels in dB of a
 full-scale sine as in the gate, and ``g4_drift`` passes such noise at
--18 dBFS rms.
+-18 dBFS rms. ``near_tone`` folds a first-order front end per lane (corner
+at 0.5 of the full rate, within +-3%) into each lane's gain and delay at the
+tone frequency. The noise of ``revert_again`` is made of eight tones on
+whole cycles per window, as in ``loop``.
+
+``r9_revert`` reads the active bank back at the start of every block. After
+an update the lane sum of each field differs from its sum at reset by the
+field's carry, and in a lag-3 block the alternating sum of B moves by the
+change of the alternating carry. The testbench therefore follows that carry
+from reset, keeps it at each good block and puts it back at each revert. A
+revert that loads other carries is seen only where they differ from the kept
+ones. In the bad blocks B takes large power-of-two steps, whose alternating
+sum leaves no remainder, so the alternating carry mostly stays as kept, and
+the revert in tracking is taken after a good lag-3 block, whose own hold can
+move it. A revert that keeps the field carries and one that keeps the
+alternating carry were each tried on a copy of the RTL, with the model
+changed alike and ``chg_carry_check`` left out, and both failed every
+``r9_revert`` run of ``regress.list``. Of the eight runs of both lists the
+first failed all but the b2w8c14 run and the second the five runs of eight
+and sixteen lanes, not the b4w14c20 run. Two lanes have no alternating hold.
 
 On the 8-bit builds ``loop`` runs at -18 dBFS rms, where the output rounding
 leaves most of a 1% correction undone. The testbench therefore fits the
@@ -339,6 +395,11 @@ g4_drift        default, b16w14c20    noise from 0.15 to 0.35 of the full rate a
                                       value, grows by at most 4 * 2^q * sqrt(T) + 1 LSB over
                                       its distance at the gear change after T tracking blocks,
                                       q the tracking gear's upper B step bound
+near_tone       default, b4w14c20,    200 blocks on the default build, 48 blocks on the
+                b16w8c14, b2w14c20    others
+revert_again    default, b4w14c20     72 blocks of noise, 120 of the tones and 120 of the
+                                      noise again on the default build, the lengths of
+                                      ``regress.list`` on b4w14c20
 ==============  ====================  ========================================================
 
 The ``g4_drift`` bound is that of the step size. With error signs no better

@@ -7,6 +7,7 @@ import argparse
 import concurrent.futures
 import json
 import os
+import re
 import subprocess
 import sys
 import time
@@ -54,6 +55,12 @@ REDUCTION_CASE = "a"
 MAGNITUDE_CASES = ("m", "n", "o", "p")
 MAGNITUDE_LINE = "measure: magnitude mode"
 
+# The measure test counts the good blocks decided in the last quarter of the
+# run. GOOD_BOUND lies above the metric of every steady tracking block, so
+# each qualified block there must be good and write the last-good bank.
+QUARTER_LINE = re.compile(r"measure: last quarter: (\d+) blocks decided, (\d+) qualified, "
+                          r"(\d+) good")
+
 # Bandwidth alone, drawn within +-3% of the front-end corner, on wideband
 # noise. B moves slowly, so the run is four times the settling target and
 # the steady level is taken from its last quarter.
@@ -98,8 +105,11 @@ def simulate(args, spec, lane_file, out_file, log_file, words, magnitude):
     verdict = verdicts[-1] if verdicts else "no verdict line"
     if passed and magnitude and MAGNITUDE_LINE not in output:
         passed, verdict = False, "magnitude mode not confirmed by the measure test"
+    quarter = QUARTER_LINE.search(output)
+    blocks = dict(zip(("decided", "qualified", "good"), map(int, quarter.groups()))) \
+        if quarter else None
     return {"passed": passed, "verdict": verdict, "seconds": round(seconds, 1),
-            "command": command}
+            "command": command, "last_quarter": blocks}
 
 
 def cfg_name(build):
@@ -221,11 +231,23 @@ def figures(result, target):
     margin_bound = f"<= {OPTIMUM_MARGIN_DB} dB"
     reduction_bound = f">= {REDUCTION_DB:.0f} dB"
     settle_bound = f"<= {SETTLE_WORDS / 2 ** 20:.0f}M"
+    good_bound = "all good"
+
+    def last_good():
+        quarter = result.get("sim", {}).get("last_quarter")
+        if quarter is None:
+            missing("last-good written", good_bound)
+        else:
+            good, qualified = quarter["good"], quarter["qualified"]
+            add("last-good written", good, f"{good} of {qualified}", 0 < good == qualified,
+                good_bound)
+
     if "problem" in result:
         missing("after - optimum", margin_bound)
         if "0.02:0.08" in result["signal"]:
             missing("before - after", reduction_bound)
         missing("settling", settle_bound)
+        last_good()
         return rows
 
     excess = result["after"] - result["optimum"]
@@ -239,20 +261,24 @@ def figures(result, target):
         add("settling", None, f"> {result['words'] / 2 ** 20:.2f}M", False, settle_bound)
     else:
         add("settling", settle, f"{settle / 2 ** 20:.3f}M", settle <= SETTLE_WORDS, settle_bound)
+    last_good()
     return rows
 
 
 def print_report(results, rows):
     print()
     print(f"{'case':<22} {'spur before':>11} {'after':>8} {'optimum':>8} {'steady':>8} "
-          f"{'sim s':>6} {'words/s':>8}")
+          f"{'good':>7} {'sim s':>6} {'words/s':>8}")
     for r in results:
         name = f"({r['case']}) {r['title']}"
         if "problem" in r:
             print(f"{name:<22} {r['problem']}")
             continue
+        quarter = r["sim"]["last_quarter"]
+        good = f"{quarter['good']}/{quarter['qualified']}" if quarter else "-"
         print(f"{name:<22} {r['before']:11.2f} {r['after']:8.2f} {r['optimum']:8.2f} "
-              f"{r['steady']:8.2f} {r['sim']['seconds']:6.0f} {r['sim']['words_per_s']:8d}")
+              f"{r['steady']:8.2f} {good:>7} {r['sim']['seconds']:6.0f} "
+              f"{r['sim']['words_per_s']:8d}")
     print()
     print(f"{'case':<5} {'build':<10} {'figure':<16} {'value':>12} {'target':>10} "
           f"{'status':>7}  measured by")

@@ -1130,6 +1130,7 @@ module tb #(
 `include "tb_tests.svh"
 `include "tb_calibration_tests.svh"
 `include "tb_bandwidth_tests.svh"
+`include "tb_guard_tests.svh"
 
   // ==========================================================================
   // Run

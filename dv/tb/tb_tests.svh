@@ -671,7 +671,7 @@
       reg_read(ADDR_IRQ_STATUS, causes, status[31]);
       seen_causes |= causes;
       expect_write(ADDR_IRQ_STATUS, causes, 1'b0);
-      set_bounds(32'(L) << (C - 1), 32'(L) << (C + 2));
+      set_bounds(32'(L) << (C + 1), 32'(L) << (C + 2));
       repeat (3) wait_block_start();
     end
     expect_write(ADDR_CTRL, 32'h0, 1'b0);
@@ -848,7 +848,7 @@
   function automatic void reset_image(ref reg_image_t image[$]);
     bit [31:0] good_bound;
     bit [31:0] revert_bound;
-    good_bound   = 32'(L) << (C - 1);
+    good_bound   = 32'(L) << (C + 1);
     revert_bound = 32'(L) << (C + 2);
     add_image(image, ADDR_ID, 32'h4348_4701);
     add_image(image, ADDR_CONFIG, 32'(L) | (32'(W) << 8) | (32'(C) << 16) | (32'd8 << 24));
@@ -859,7 +859,7 @@
     add_image(image, ADDR_OVR_STICKY, 32'h0);
     add_image(image, ADDR_VERDICT, 32'h0);
     add_image(image, ADDR_METRIC, 32'h0);
-    add_image(image, ADDR_QUAL, 32'd4 | (32'd6 << 8) | (32'd4 << 16) | (32'd6 << 24));
+    add_image(image, ADDR_QUAL, 32'd4 | (32'(18 - 2 * $clog2(L)) << 8) | (32'd4 << 16) | (32'd6 << 24));
     add_image(image, ADDR_CLIP_LIMIT, 32'd16);
     add_image(image, ADDR_GUARD, 32'd4 | (32'd64 << 16));
     add_image(image, ADDR_FREEZE, 32'h000a_040a);
@@ -1301,7 +1301,7 @@
   endfunction
 
   function automatic bit [31:0] guard_word(int acq_updates);
-    return 32'(QUAL_RESET.revert_count) | (32'(acq_updates) << 16);
+    return 32'(qual_reset(CFG).revert_count) | (32'(acq_updates) << 16);
   endfunction
 
   function automatic bit [31:0] revert_bound_reset();
@@ -1436,6 +1436,19 @@
     endcase
   endfunction
 
+  // The next kind starts in the guard words, 64 words before its first
+  // block. A change at the block start would reach the first window word
+  // through the filter taps, and at two lanes that one word puts the block
+  // outside the degenerate band.
+  task automatic switch_tone_at(longint target, int kind);
+    fork
+      begin
+        wait_edge(target);
+        set_tone_kind(kind);
+      end
+    join_none
+  endtask
+
   // Single tones at k*fs/(2*LANES) of both parities and the mixes of finding
   // R6, with adaptation enabled: every enabled block is frozen as degenerate
   // and the committed bank stays.
@@ -1466,13 +1479,10 @@
     expect_write(ADDR_CTRL, CTRL_ENABLE, 1'b0);
 
     foreach (kinds[i]) begin
-      if (i > 0) begin
-        wait_next_block_edge();
-        set_tone_kind(kinds[i]);
-      end
       for (int b = 0; b < blocks; b++) begin
         wait_block_start();
         expect_true(blk_enabled, "block began enabled");
+        if (b == blocks - 1 && i + 1 < kinds.size()) switch_tone_at(blk_next - 64, kinds[i + 1]);
         block_verdict(verdict);
         $display("tones: %s, block %0d: %s", tone_image(kinds[i]), blk_index,
                  reasons_image(verdict));
@@ -1491,6 +1501,64 @@
     read_value(ADDR_COUNTERS + 12'(4 * COUNT_FRZ_DEGENERATE), value);
     expect_true(value >= 32'(kinds.size() * blocks), "FRZ_DEGENERATE counts every tone block");
     expect_read(ADDR_IRQ_STATUS, 32'h0, 32'h1 << CAUSE_SWAP);
+    expect_write(ADDR_CTRL, 32'h0, 1'b0);
+  endtask
+
+  // ==========================================================================
+  // dc_alias
+  // ==========================================================================
+
+  // A tone exactly at fs/LANES, a DC alias, 22 dB above white noise, with the
+  // reset settings and adaptation enabled from reset. The lane means carry
+  // all but 2^-6 of the block power, so every enabled block must be frozen
+  // as degenerate and the reset bank must stay. The levels are -40 and -62
+  // dBFS (+tone_db, +noise_db), which on a 14-bit build keeps the noise just
+  // above the low-power threshold. A 12-bit build needs them 12 dB higher.
+  task automatic test_dc_alias();
+    int        blocks;
+    real       tone_db;
+    real       noise_db;
+    chg_bank_t bank;
+    bit [31:0] verdict;
+    bit [31:0] value;
+    blocks   = 4;
+    tone_db  = -40.0;
+    noise_db = -62.0;
+    void'($value$plusargs("blocks=%d", blocks));
+    void'($value$plusargs("tone_db=%f", tone_db));
+    void'($value$plusargs("noise_db=%f", noise_db));
+
+    // reset gears
+    noise          = new(L, W);
+    directed       = new(L, W, noise);
+    adc_src        = directed;
+    synth          = new(L, W);
+    directed.after = synth;
+    wait_out_of_reset();
+    add_grid_tone(2, FULL_SCALE * 10.0 ** (tone_db / 20.0));
+    synth.noise_rms = FULL_SCALE * $sqrt(0.5) * 10.0 ** (noise_db / 20.0);
+    read_bank(ADDR_BANK_ACTIVE, bank);
+    expect_write(ADDR_CTRL, CTRL_ENABLE, 1'b0);
+
+    for (int b = 0; b < blocks; b++) begin
+      wait_block_start();
+      expect_true(blk_enabled, "block began enabled");
+      block_verdict(verdict);
+      $display("dc_alias: block %0d, n %0d: %s", blk_index, blk_n, reasons_image(verdict));
+      compare(CHECK_SPEC, "QUALIFIED for a DC alias", 64'(0), 64'(verdict[VERDICT_QUALIFIED]));
+      compare(CHECK_SPEC, "degenerate reason for a DC alias", 64'(1),
+              64'(verdict[REASON_DEGENERATE]));
+      compare(CHECK_SPEC, "low-power reason for a DC alias", 64'(0),
+              64'(verdict[REASON_LOW_POWER]));
+    end
+
+    // nothing landed
+    expect_bank(ADDR_BANK_ACTIVE, bank, "active bank after the DC alias");
+    expect_bank(ADDR_BANK_SHADOW, bank, "shadow bank after the DC alias");
+    expect_bank(ADDR_BANK_GOOD, bank, "last-good bank after the DC alias");
+    expect_read(ADDR_COUNTERS + 12'(4 * COUNT_UPDATES), 32'h0);
+    read_value(ADDR_COUNTERS + 12'(4 * COUNT_FRZ_DEGENERATE), value);
+    expect_true(value >= 32'(blocks), "FRZ_DEGENERATE counts every enabled block");
     expect_write(ADDR_CTRL, 32'h0, 1'b0);
   endtask
 
@@ -2134,10 +2202,130 @@
   // r9_revert
   // ==========================================================================
 
+  localparam int VERDICT_B_ALT_HOLD = 12;
+
+  // Carries of the common-mode hold, followed through a read-back of the
+  // active bank in every block. After an update the lane sum of each field
+  // differs from its sum at reset by the field's carry, which lies in
+  // -LANES/2 to LANES/2 - 1. B's alternating carry moves only in lag-3
+  // blocks, by the alternating sum of B's changes. A good block keeps the
+  // carries that its active bank was formed with and a revert loads them
+  // with the last-good bank, so a revert that kept other carries shows as a
+  // sum or an alternating carry out of range in a later update, unless the
+  // two carries happen to agree.
+  chg_bank_t hold_bank;
+  chg_bank_t hold_good;
+  longint    hold_base [NUM_FIELDS];
+  longint    hold_alt;
+  longint    hold_kept_alt;
+  bit [31:0] hold_verdict;
+  int        hold_index;
+  int        hold_updates;
+  int        hold_alt_updates;
+
+  function automatic bit [31:0] good_bound_reset();
+    return 32'(L) << (C + 1);
+  endfunction
+
+  function automatic longint lane_sum(chg_bank_t bank, int field, bit alternating);
+    longint total;
+    total = 0;
+    for (int m = 0; m < L; m++) begin
+      if (alternating && m % 2 == 1) total -= longint'(coef_field(bank[m], field));
+      else total += longint'(coef_field(bank[m], field));
+    end
+    return total;
+  endfunction
+
+  function automatic bit carry_fits(longint carry);
+    return carry >= -longint'(L / 2) && carry < longint'(L / 2);
+  endfunction
+
+  // reset bank in force, adaptation not yet enabled
+  task automatic hold_start();
+    read_bank(ADDR_BANK_ACTIVE, hold_bank);
+    for (int f = 0; f < NUM_FIELDS; f++) hold_base[f] = lane_sum(hold_bank, f, 1'b0);
+    hold_good        = hold_bank;
+    hold_alt         = 0;
+    hold_kept_alt    = 0;
+    hold_verdict     = '0;
+    hold_index       = blk_index;
+    hold_updates     = 0;
+    hold_alt_updates = 0;
+  endtask
+
+  // Start of the next block. GOOD of the previous block is held to the reset
+  // GOOD_BOUND, and the bank its decision put in force to the carry rules.
+  task automatic hold_enter();
+    chg_bank_t bank;
+    bit [31:0] metric;
+    longint    carry;
+    hold_index++;
+    wait_block_index(hold_index);
+    while (edge_count < blk_start + 3) @(negedge clk);
+    read_value(ADDR_METRIC, metric);
+    read_bank(ADDR_BANK_ACTIVE, bank);
+
+    if (hold_verdict[VERDICT_QUALIFIED]) begin
+      compare(CHECK_SPEC, $sformatf("GOOD of block %0d, metric 0x%0h, GOOD_BOUND 0x%0h",
+                                    hold_index - 1, metric, good_bound_reset()),
+              64'(metric <= good_bound_reset()), 64'(hold_verdict[VERDICT_GOOD]));
+    end
+
+    if (!hold_verdict[VERDICT_QUALIFIED]) begin
+      require(bank == hold_bank, $sformatf("frozen block %0d changed the bank", hold_index - 1));
+    end else if (hold_verdict[VERDICT_REVERT]) begin
+      for (int m = 0; m < L; m++) begin
+        for (int f = 0; f < NUM_FIELDS; f++) begin
+          compare(CHECK_SPEC, $sformatf("lane %0d %s after the revert of block %0d", m,
+                                        field_name(f), hold_index - 1),
+                  64'(coef_field(hold_good[m], f)), 64'(coef_field(bank[m], f)));
+        end
+      end
+      hold_alt = hold_kept_alt;
+    end else begin
+      if (hold_verdict[VERDICT_GOOD]) begin
+        hold_good     = hold_bank;
+        hold_kept_alt = hold_alt;
+      end
+      if (hold_verdict[VERDICT_B_ALT_HOLD]) begin
+        hold_alt += lane_sum(bank, FIELD_B, 1'b1) - lane_sum(hold_bank, FIELD_B, 1'b1);
+        hold_alt_updates++;
+      end
+      hold_updates++;
+    end
+
+    for (int f = 0; f < NUM_FIELDS; f++) begin
+      carry = lane_sum(bank, f, 1'b0) - hold_base[f];
+      compare(CHECK_SPEC, $sformatf("lane sum of %s after block %0d, %0d from reset",
+                                    field_name(f), hold_index - 1, carry),
+              64'(1), 64'(carry_fits(carry)));
+    end
+    compare(CHECK_SPEC, $sformatf("alternating carry of B after block %0d within LANES/2, %0d",
+                                  hold_index - 1, hold_alt),
+            64'(1), 64'(carry_fits(hold_alt)));
+    hold_bank = bank;
+  endtask
+
+  task automatic hold_decide(output bit [31:0] verdict);
+    block_verdict(verdict);
+    hold_verdict = verdict;
+  endtask
+
+  task automatic hold_block(output bit [31:0] verdict);
+    hold_enter();
+    hold_decide(verdict);
+  endtask
+
   // Armed by a good block, then a step of the lane gains makes REVERT_COUNT
-  // blocks bad, the last of which reverts in the given gear.
-  task automatic revert_in_gear(int gear);
+  // blocks bad, the last of which reverts in the given gear. The step stays
+  // for +revert_rounds reverts, each after REVERT_COUNT bad blocks, so that
+  // the carries of the bad blocks' updates differ from the kept ones. After
+  // a revert the gear follows acq_updates, the ACQ_UPDATES written.
+  task automatic revert_in_gear(int gear, int acq_updates);
     int        revert_count;
+    int        rounds;
+    int        moved;
     bit        found;
     bit        last;
     bit [31:0] verdict;
@@ -2148,12 +2336,15 @@
     chg_bank_t good_bank;
     chg_bank_t active_before;
     int        first;
-    revert_count = int'(QUAL_RESET.revert_count);
+    revert_count = int'(qual_reset(CFG).revert_count);
+    rounds       = 3;
+    void'($value$plusargs("revert_rounds=%d", rounds));
 
-    for (int b = 0; b < 16 && !found; b++) begin
-      wait_block_start();
-      block_verdict(verdict);
-      found = verdict[VERDICT_GOOD];
+    // In tracking a good lag-3 block is awaited, because its own hold can
+    // move the alternating carry away from the one it keeps.
+    for (int b = 0; b < 32 && !found; b++) begin
+      hold_block(verdict);
+      found = verdict[VERDICT_GOOD] && (gear == 0 || L == 2 || verdict[VERDICT_B_ALT_HOLD]);
     end
     require(found, $sformatf("no good block in gear %0d", gear));
 
@@ -2167,68 +2358,105 @@
     read_value(ADDR_COUNTERS + 12'(4 * COUNT_UPDATES), updates_before);
     read_value(ADDR_COUNTERS + 12'(4 * COUNT_REVERTS), reverts_before);
     read_bank(ADDR_BANK_GOOD, good_bank);
+    require(good_bank == hold_bank, "last-good bank differs from the good block's active bank");
     expect_write(ADDR_IRQ_STATUS, 32'h1ff, 1'b0);
 
-    for (int b = 1; b <= revert_count; b++) begin
-      last = b == revert_count;
-      wait_block_index(first + b - 1);
-      wait_cycles(3);
-      if (last) read_bank(ADDR_BANK_ACTIVE, active_before);
-      block_verdict(verdict);
-      read_value(ADDR_METRIC, value);
-      $display("r9_revert: gear %0d, bad block %0d, metric %0d: %s", gear, b, value,
-               reasons_image(verdict));
-      expect_true(value > revert_bound_reset(), "METRIC above REVERT_BOUND after the step");
-      compare(CHECK_SPEC, "QUALIFIED after the step", 64'(1), 64'(verdict[VERDICT_QUALIFIED]));
-      compare(CHECK_SPEC, "GOOD after the step", 64'(0), 64'(verdict[VERDICT_GOOD]));
-      compare(CHECK_SPEC, $sformatf("REVERT on bad block %0d of %0d", b, revert_count),
-              64'(last), 64'(verdict[VERDICT_REVERT]));
-      read_value(ADDR_STATUS, status);
-      compare(CHECK_SPEC, "STATUS BAD_RUN", 64'(last ? 0 : b), 64'(status[11:8]));
-      compare(CHECK_SPEC, "STATUS ARMED", 64'(!last), 64'(status[STATUS_ARMED]));
-      compare(CHECK_SPEC, "STATUS GEAR", 64'(last ? 0 : gear), 64'(status[STATUS_GEAR]));
+    for (int round = 0; round < rounds; round++) begin
+      for (int b = 1; b <= revert_count; b++) begin
+        last = b == revert_count;
+        hold_enter();
+        if (b == 1 && round > 0) begin
+          expect_bank(ADDR_BANK_SHADOW, good_bank, "shadow bank after the revert");
+          expect_bank(ADDR_BANK_GOOD, good_bank, "last-good bank after the revert");
+        end
+        if (last) active_before = hold_bank;
+        hold_decide(verdict);
+        read_value(ADDR_METRIC, value);
+        $display("r9_revert: gear %0d, round %0d, bad block %0d, metric %0d: %s", gear, round, b,
+                 value, reasons_image(verdict));
+        expect_true(value > revert_bound_reset(), "METRIC above REVERT_BOUND after the step");
+        compare(CHECK_SPEC, "QUALIFIED after the step", 64'(1), 64'(verdict[VERDICT_QUALIFIED]));
+        compare(CHECK_SPEC, "GOOD after the step", 64'(0), 64'(verdict[VERDICT_GOOD]));
+        compare(CHECK_SPEC, $sformatf("REVERT on bad block %0d of %0d", b, revert_count),
+                64'(last), 64'(verdict[VERDICT_REVERT]));
+        read_value(ADDR_STATUS, status);
+        compare(CHECK_SPEC, "STATUS BAD_RUN", 64'(last ? 0 : b), 64'(status[11:8]));
+        compare(CHECK_SPEC, "STATUS ARMED", 64'(1), 64'(status[STATUS_ARMED]));
+        compare(CHECK_SPEC, "STATUS GEAR",
+                64'(last ? 0 : (round == 0 ? gear : int'(b >= acq_updates))),
+                64'(status[STATUS_GEAR]));
+      end
+      require(active_before != good_bank, "the bad blocks never moved the bank");
+      moved = 0;
+      for (int m = 0; m < L; m++) begin
+        for (int f = 0; f < NUM_FIELDS; f++) begin
+          moved += int'(coef_field(active_before[m], f) != coef_field(good_bank[m], f));
+        end
+      end
+      $display("r9_revert: gear %0d, round %0d, revert reloads %0d moved coefficients of %0d",
+               gear, round, moved, NUM_FIELDS * L);
     end
+    require(hold_index == first + rounds * revert_count - 1, "a bad block went by unchecked");
 
-    // the reverted block counts no update
-    expect_read(ADDR_COUNTERS + 12'(4 * COUNT_UPDATES), updates_before + 32'(revert_count - 1));
-    expect_read(ADDR_COUNTERS + 12'(4 * COUNT_REVERTS), reverts_before + 1);
+    // the reverted blocks count no update
+    expect_read(ADDR_COUNTERS + 12'(4 * COUNT_UPDATES),
+                updates_before + 32'(rounds * (revert_count - 1)));
+    expect_read(ADDR_COUNTERS + 12'(4 * COUNT_REVERTS), reverts_before + 32'(rounds));
     expect_read(ADDR_IRQ_STATUS, (32'h1 << CAUSE_REVERT) | (32'(gear) << CAUSE_GEAR_CHANGE),
                 (32'h1 << CAUSE_REVERT) | (32'h1 << CAUSE_GEAR_CHANGE));
 
-    // the revert's swap puts the last-good bank in force
-    wait_block_index(first + revert_count);
-    wait_cycles(3);
-    expect_bank(ADDR_BANK_ACTIVE, good_bank, "active bank after the revert");
+    // The last revert's swap puts the last-good bank in force, every
+    // coefficient of it checked on entry.
+    hold_enter();
     expect_bank(ADDR_BANK_SHADOW, good_bank, "shadow bank after the revert");
     expect_bank(ADDR_BANK_GOOD, good_bank, "last-good bank after the revert");
-    require(active_before != good_bank, "the bad blocks never moved the bank");
 
     wait_next_block_edge();
     for (int m = 0; m < L; m++) synth.set_lane(m, 1.0, 0.0, 0.0);
+    hold_decide(verdict);
   endtask
 
   // Finding R9 with the reset guard bounds: a revert in acquisition, then
-  // one in tracking.
+  // one in tracking, then +after_blocks blocks of updates from the reverted
+  // bank. The carries are held to their rules in every block.
   task automatic test_r9_revert();
     bit        tracking;
+    int        after_blocks;
+    int        updates;
+    int        alt_updates;
     bit [31:0] verdict;
     bit [31:0] status;
+    after_blocks = 8;
+    void'($value$plusargs("after_blocks=%d", after_blocks));
     synth_setup(10);
     synth.add_band(8, 0.01, 0.15, FULL_SCALE / 8.0, 0.02, 1 << 10);
     expect_write(ADDR_GUARD, guard_word(1000), 1'b0);
+    for (int g = 0; g < 2; g++) begin
+      expect_read((g == 0 ? ADDR_GEAR_ACQ : ADDR_GEAR_TRK) + 12'h14, good_bound_reset());
+      expect_read((g == 0 ? ADDR_GEAR_ACQ : ADDR_GEAR_TRK) + 12'h18, revert_bound_reset());
+    end
     wait_block_log2(10);
+    hold_start();
     expect_write(ADDR_CTRL, CTRL_ENABLE, 1'b0);
-    revert_in_gear(0);
+    revert_in_gear(0, 1000);
 
     expect_write(ADDR_GUARD, guard_word(3), 1'b0);
     for (int b = 0; b < 20 && !tracking; b++) begin
-      wait_block_start();
-      block_verdict(verdict);
+      hold_block(verdict);
       read_value(ADDR_STATUS, status);
       tracking = status[STATUS_GEAR];
     end
     require(tracking, "the gear never changed to tracking");
-    revert_in_gear(1);
+    revert_in_gear(1, 3);
+
+    updates     = hold_updates;
+    alt_updates = hold_alt_updates;
+    for (int b = 0; b < after_blocks; b++) hold_block(verdict);
+    hold_enter();
+    require(hold_updates > updates, "no update after the revert in tracking");
+    if (L > 2) require(hold_alt_updates > alt_updates, "no lag-3 update after the last revert");
+    $display("r9_revert: %0d updates read back, %0d of them lag-3", hold_updates,
+             hold_alt_updates);
     expect_write(ADDR_CTRL, 32'h0, 1'b0);
   endtask
 
@@ -2494,6 +2722,28 @@
   // measure
   // ==========================================================================
 
+  // VERDICT of every block decided while the last quarter of the words is
+  // recorded. A good block there shows that the last-good bank follows the
+  // active bank in steady state.
+  int measure_decided;
+  int measure_qualified;
+  int measure_good;
+  bit measure_counted;
+
+  task automatic count_good(longint count);
+    bit [31:0] verdict;
+    while (record_left > 0) begin
+      wait_block_start();
+      block_verdict(verdict);
+      if (record_left > 0 && record_left <= count / 4) begin
+        measure_decided++;
+        measure_qualified += int'(verdict[VERDICT_QUALIFIED]);
+        measure_good      += int'(verdict[VERDICT_GOOD]);
+      end
+    end
+    measure_counted = 1'b1;
+  endtask
+
   // The lane file is attached only once the enable write has completed, with
   // idle words before it, so line i of the output record is the correction of
   // file word i (modulo the file length, as the file rewinds). +magnitude=1
@@ -2534,10 +2784,18 @@
     record_left = count;
     if (watchdog_limit < edge_count + count + 100_000) watchdog_limit = edge_count + count + 100_000;
     directed.after = file_source;
+    fork
+      count_good(count);
+    join_none
     while (record_left > 0 && source_errors == 0) @(negedge clk);
     directed.after = null;
     $fclose(record_fd);
     record_fd = 0;
+
+    // the block in progress is decided within the watchdog's margin
+    wait (measure_counted || source_errors != 0);
+    $display("measure: last quarter: %0d blocks decided, %0d qualified, %0d good",
+             measure_decided, measure_qualified, measure_good);
 
     require(record_left == 0, $sformatf("%0d of %0d output words recorded", count - record_left,
                                         count));
@@ -2583,6 +2841,7 @@
       "r2_gain":        return 20;
       "r8_offset":      return 21;
       "measure":        return 22;
+      "dc_alias":       return 23;
       default:          return extra_tests.exists(name) ? extra_tests[name] : -1;
     endcase
   endfunction
@@ -2623,3 +2882,4 @@
   initial begin : r2_gain_process          wait (test_index == 20); enter_test(); test_loop("r2_gain");      test_done = 1'b1; end
   initial begin : r8_offset_process        wait (test_index == 21); enter_test(); test_loop("r8_offset");    test_done = 1'b1; end
   initial begin : measure_process          wait (test_index == 22); enter_test(); test_measure();            test_done = 1'b1; end
+  initial begin : dc_alias_process         wait (test_index == 23); enter_test(); test_dc_alias();           test_done = 1'b1; end
