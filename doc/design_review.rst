@@ -20,10 +20,13 @@ was designed, B7 to B9 by its review). The review of the revised bandwidth
 estimate, which drives every field by the gradient of the lane-to-lane error,
 found G1 to G7, the review of the forms that took it found H1 to H7, and
 the review of the B weights net of G found J1 to J4, each worked on the C
-model and the gate. Every finding, its fix and the test or run that covers
-it are listed below. Where a later change replaced a fix, the row says so,
-and the last column names the tests and runs of the final design with their
-state. The severity is high where the fault corrupts data or stops
+model and the gate. Defects found at the ports of the released design and
+their causes (K1, K2, K6 to K9) changed the degenerate band, the guard's
+armed rule, the far term of e_s and the reset guard bounds, and the review
+of those changes found K3 to K5 (K4 in the corrector, listed as V15).
+Every finding, its fix and the test or run that covers it are listed below.
+Where a later change replaced a fix, the row says so, and the last column
+names the tests and runs of the final design with their state. The severity is high where the fault corrupts data or stops
 calibration, medium where it degrades a figure or needs an unusual sequence,
 and low where only the text or a branch that never acts is wrong.
 
@@ -91,8 +94,8 @@ and low where only the text or a branch that never acts is wrong.
      - From reset no block reaches the good bound for many blocks, so any
        revert count below that reverts to the reset bank forever.
      - high
-     - A revert is armed only by a good block since the last reset, revert
-       or commit.
+     - A revert is armed only by a good block since the last reset or
+       commit (K2 replaced the disarm at a revert, K5).
      - ``r8_offset``: worst-case offsets converge with the default guard settings and no revert.
    * - R9
      - One pair of guard bounds for both gears is either too tight for
@@ -516,6 +519,86 @@ and low where only the text or a branch that never acts is wrong.
      - low
      - Text corrected.
      - None (text).
+   * - K1
+     - A single tone at -1 dBFS at fs/16 + 0.00176 on eight lanes was frozen
+       as degenerate in every block and never calibrated. DEGEN_SHIFT 6 froze
+       every tone within acos(63/64)/(2 pi LANES) of a multiple of
+       fs/(2*LANES), about 11% of all frequencies on every build.
+     - high
+     - DEGEN_SHIFT resets to 18 - 2*log2(LANES), which freezes +-0.00044 of
+       the full rate around each multiple on every build (design
+       specification, section 5.4).
+     - ``near_tone`` on default, b2w8c14 and b16w14c20: outside the band
+       every block qualifies and the error falls, inside it every block is
+       frozen. ``near_tone`` sparrow (near 2*fs/16 at 2^10-word blocks)
+       fails and is listed in the known failures.
+   * - K2
+     - After its first revert the guard never reverted again: a revert
+       cleared armed, so with the metric past REVERT_BOUND the bank ran from
+       -48.5 dBc to -19.6 dBc on two tones on each other's images and stayed
+       there when the noise returned.
+     - high
+     - A revert keeps armed, only reset and a commit clear it, so the guard
+       reverts after every REVERT_COUNT bad blocks (section 7).
+     - ``revert_again`` on default, b16w14c20 and b2w14c20, the long runs of
+       the same case, ``r9_revert``, the revert checks of ``chg_adapt_tb``
+       and ``test_model``.
+   * - K3
+     - With the narrowed band a tone exactly at fs/16 (a DC alias) at -40
+       dBFS with white noise 22 dB below qualified on b16w14c20, and K took
+       the tone for an offset in every lane.
+     - high
+     - A block whose lane means carry all but 2^-DC_SHIFT of its power is
+       frozen as degenerate (DC_SHIFT 6), which freezes DC and its aliases
+       18 dB above the rest of the input on every build (section 5.4).
+     - ``dc_alias``, ``tones``, ``test_model``.
+   * - K4
+     - With the guard armed across reverts, a real-valued input after a good
+       period makes the corrector revert every REVERT_COUNT blocks, and each
+       revert reloaded stale offsets.
+     - medium
+     - In the corrector a revert reloads only the taps (see V15).
+     - See V15.
+   * - K5
+     - R8 still stated that a revert disarms the guard.
+     - low
+     - Text corrected.
+     - None (text).
+   * - K6
+     - Noise at -12.2 dBFS ended 2.16 dB above the optimum against 1.33 dB
+       on the former design. The far term of e_s carries 15 to 19 times the
+       block noise of the pair term on noise and observes the skew no
+       better below sixteen lanes, so S was still converging at 2^21 words.
+     - medium
+     - The far term of e_s and its share of a_S take a zero weight below
+       sixteen lanes (section 5.5).
+     - ``make gate`` level sweep, ``make targets`` case e.
+   * - K7
+     - Two lanes on noise over 0 to 0.373 end 6.67 dB above the optimum
+       since the net-B weights.
+     - medium
+     - None. It is a blind limit of the noise record: on the gate's record
+       the bank that zeroes the errors ends 2.7 dB above the optimum, and
+       one LSB of B moves its error by 5.3e-7 of the power against a block
+       noise of 4.3e-3 (section 10).
+     - ``make gate`` case flat373-2 (missed, listed).
+   * - K8
+     - The outlying lane of the ``outlier`` tests does not close a quarter
+       of its distance in S or G.
+     - medium
+     - None. S of one lane is below the blind limit of the test's run on
+       its input, and on the 8-bit builds below the output's resolution.
+       Two rule changes tried on the model closed no more runs (section 10).
+     - ``outlier`` (failing runs listed in the known failures).
+   * - K9
+     - The reset GOOD_BOUND lay below the steady metric of the present
+       errors, so on wideband noise the last-good bank was seldom written
+       and a revert would load a stale bank.
+     - medium
+     - GOOD_BOUND resets to LANES << (EF - 3), set from the metric's
+       distribution in steady state and in a real divergence (section 7).
+     - ``make targets`` (good blocks in the last quarter of every case),
+       ``r9_revert``.
 
 2. I/Q corrector
 ================
@@ -528,9 +611,9 @@ hold-off, the enabled rule, restarts, the improper test on mean-removed
 figures, the step rule of magnitude mode, the guard bounds), and it was read
 by a reviewer who had not written it, working cycle-by-cycle sequences and
 numeric checks (V1 to V9). The designers and verifiers of the units reported
-further faults while they built and checked them (V10 to V14). Every finding,
-its fix and the test or run that covers it are listed below, with the
-severity scale of section 1.
+further faults while they built and checked them (V10 to V14), and a review
+of the C model in closed loop found V15. Every finding, its fix and the test
+or run that covers it are listed below, with the severity scale of section 1.
 
 .. list-table::
    :header-rows: 1
@@ -722,3 +805,19 @@ severity scale of section 1.
      - The block's results take effect at the edge that ends E + 99, which
        holds off a swap decided in E + 100 (section 8).
      - ``restart_results`` on every build.
+   * - V15
+     - On the default build in magnitude mode with the reset settings,
+       one-sided noise (0.05 to 0.35 of the rate, -10 dBFS, 2^23 samples)
+       arms the guard, and real-valued noise (0.02 to 0.40 either side of
+       DC, -16 dBFS, 2^22 samples) follows with the front-end offsets moved
+       by +6 and -6 LSB. Every block is improper only and bad, so the guard
+       reverts every 4 blocks, and each revert reloaded the last-good
+       offsets, leaving an output mean of 1.4 to 1.6 LSB over the stretch
+       (5.96 and -5.94 LSB at REVERT_COUNT 1).
+     - medium
+     - The metric does not observe the offsets, so a revert reloads only the
+       taps and the offsets move in every block that is not disabled or
+       clipping (sections 6.4 and 6.7).
+     - ``revert_offsets`` at REVERT_COUNT 4 and 1 on the default,
+       s8w10t4c16 and s1w8t2c12 builds, the model's self-test,
+       ``chg_iqc_seq_tb``.
