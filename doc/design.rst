@@ -1180,19 +1180,19 @@ is noise over 0 to 0.03 of the full rate on the 14-bit two-lane build.
 ================  =====  =======  =====  =======  ======  =========  ====  =======  ======
 Case              Lanes  Sign     B      Settled  Result  Magnitude  B     Settled  Result
 ================  =====  =======  =====  =======  ======  =========  ====  =======  ======
-flat 0-0.373      8      +2.79    676    0.83M    missed  +3.19      638   1.21M    missed
-flat 0-0.115      8      +1.07    584    0.33M    met     +0.77      629   1.21M    met
-flat 0-0.05       8      +0.38    704    0.28M    met     +0.29      704   0.31M    met
-flat 0.02-0.08    8      +1.06    702    0.82M    met     +0.69      702   1.21M    met
-flat 0.15-0.35    8      +4.11    1106   0.98M    missed  +2.09      727   1.27M    missed
-flat 0.40-0.48    8      +0.58    1721   0.54M    met     +0.10      1748  1.21M    met
-white             8      +5.72 e  786    0.02M    missed  +4.88 e    715   0.02M    missed
-bw 0-0.28         8      +2.84    653    0.69M    missed  +2.01      640   1.27M    missed
-bw 0-0.45         8      +4.71    789    0.13M    missed  +1.99      686   1.21M    missed
-tone low          8      -15.70   0      1.21M    met     -28.84     0     0.88M    met
-tone high         8      -13.01   0      1.34M    met     -26.46     0     0.94M    met
-tone, noise       8      +2.55    646    1.09M    missed  +1.10      736   1.15M    met
-0.15-0.35, no bw  8      +2.52    216    0.91M    missed  +0.49      37    1.21M    met
+flat 0-0.373      8      +2.44    675    0.85M    missed  +2.80      643   1.21M    missed
+flat 0-0.115      8      +0.65    572    0.31M    met     +0.47      633   1.15M    met
+flat 0-0.05       8      +0.46    704    0.30M    met     +0.01      704   0.27M    met
+flat 0.02-0.08    8      +0.63    702    0.79M    met     +0.47      702   1.15M    met
+flat 0.15-0.35    8      +4.15    1007   0.98M    missed  +2.29      740   1.27M    missed
+flat 0.40-0.48    8      +0.30    1743   0.39M    met     +0.08      1755  0.80M    met
+white             8      +6.01 e  797    0.02M    missed  +4.55 e    699   0.02M    missed
+bw 0-0.28         8      +3.04    687    0.82M    missed  +1.71      658   1.27M    missed
+bw 0-0.45         8      +4.27    799    1.01M    missed  +2.40      694   0.68M    missed
+tone low          8      -16.46   0      1.40M    met     -19.75     0     0.85M    met
+tone high         8      -6.68    0      1.34M    met     -22.70     0     0.96M    met
+tone, noise       8      +2.99    647    1.09M    missed  +1.09      739   1.15M    met
+0.15-0.35, no bw  8      +2.67    226    0.91M    missed  +0.55      35    1.27M    met
 flat 0-0.373      2      +6.67    1961   1.21M    missed  +6.13      1753  -        missed
 flat 0-0.115      2      +0.93    1441   0.83M    met     +1.03      1491  0.31M    met
 flat 0-0.05       2      +0.09    1743   1.09M    met     +0.10      1743  0.36M    met
@@ -1247,42 +1247,42 @@ tone-b2w8c14     2      -0.11   0     1.96M    met     -11.42     0     1.52M   
 band-b16w8c14    16     +0.75   63    0.16M    missed  +0.68      63    0.13M    missed
 low-b16w8c14     16     +0.81   63    0.14M    met     +1.15      63    0.13M    met
 tone-b16w8c14    16     -2.50   0     -        met     -3.38      0     -        met
-band-b4w14c20    4      +0.53   2904  0.36M    met     +0.53      2904  0.61M    met
-low-b4w14c20     4      +0.09   2910  0.36M    met     +0.09      2910  0.63M    met
-tone-b4w14c20    4      -14.69  0     1.40M    met     -17.74     0     1.34M    met
-level-30         8      +0.31   702   0.30M    met     +2.11      702   0.27M    missed
-level-24         8      +0.15   702   0.31M    met     +0.52      702   0.46M    met
-level-20         8      +0.45   702   0.77M    met     +0.44      702   0.94M    met
-level-c1.05      8      +1.00   702   1.09M    met     +1.24      702   1.21M    met
-level-c1.30      8      +1.45   702   1.09M    met     +1.77      702   1.21M    missed
-level-c1.55      8      +1.83   702   1.02M    missed  +1.11      702   1.27M    met
-level-c1.80      8      +1.98   702   1.09M    missed  +1.71      702   1.27M    missed
-level-c1.95      8      +2.18   702   1.15M    missed  +2.02      702   1.21M    missed
-level-over       8      +2.70   702   1.15M    met     +2.87      702   1.27M    met
-tone-30          8      -2.28   0     1.96M    met     -0.43      0     1.71M    met
-tone-20          8      -9.60   0     1.59M    met     -6.57      0     1.77M    met
-tone-10          8      -27.22  0     0.38M    met     -25.03     0     0.69M    met
-long-band-8      8      +0.52   702   1.21M    met     +1.30      702   5.78M    met
-long-low-8       8      +0.23   704   0.30M    met     +0.24      704   0.31M    met
-long-tone-8      8      -19.12  0     1.21M    met     -29.59     0     0.88M    met
-long-level-30.0  8      +1.19   702   0.30M    met     +0.71      702   0.27M    met
-long-level-12.2  8      +0.88   702   1.84M    met     +2.81      702   -        missed
+band-b4w14c20    4      +0.52   2904  0.87M    met     +0.52      2904  0.31M    met
+low-b4w14c20     4      +0.08   2910  0.61M    met     +0.10      2910  0.30M    met
+tone-b4w14c20    4      -16.92  0     1.40M    met     -27.47     0     0.47M    met
+level-30         8      +1.02   702   0.28M    met     +0.21      702   0.27M    met
+level-24         8      +0.32   702   0.31M    met     +0.99      702   0.38M    met
+level-20         8      +0.67   702   0.77M    met     +0.33      702   0.71M    met
+level-c1.05      8      +0.79   702   1.09M    met     +0.83      702   1.15M    met
+level-c1.30      8      +0.99   702   1.09M    met     +0.90      702   1.15M    met
+level-c1.55      8      +1.14   702   1.09M    met     +0.70      702   1.21M    met
+level-c1.80      8      +1.22   702   1.09M    met     +0.90      702   1.21M    met
+level-c1.95      8      +1.26   702   1.15M    met     +0.84      702   1.21M    met
+level-over       8      +1.44   702   1.21M    met     +1.53      702   1.21M    met
+tone-30          8      -0.46   0     1.96M    met     -5.29      0     -        met
+tone-20          8      -6.38   0     1.96M    met     -2.02      0     1.96M    met
+tone-10          8      -23.38  0     0.36M    met     -26.28     0     0.63M    met
+long-band-8      8      +0.19   702   0.94M    met     +0.54      702   1.46M    met
+long-low-8       8      +0.32   704   0.30M    met     +0.02      704   0.27M    met
+long-tone-8      8      -16.83  0     1.46M    met     -32.84     0     0.85M    met
+long-level-30.0  8      +1.19   702   0.28M    met     +0.25      702   0.27M    met
+long-level-12.2  8      +0.35   702   1.27M    met     +1.45      702   7.16M    met
 ===============  =====  ======  ====  =======  ======  =========  ====  =======  ======
 
 The 8-bit builds meet the residual figure on noise over 0.02 to 0.08 but
 reduce the spur by 2.72 dB (b2w8c14) and 2.95 dB (b16w8c14) in sign mode and
 by 2.81 and 3.02 dB in magnitude mode, which is why those rows miss (section
-10). At -30 dBFS the engine now adapts (0.31 dB above the optimum in sign
-mode and 2.11 dB in magnitude mode, where the run of 2^23 words ends 0.71 dB
-above it), where the former design froze every block as coherent.
+10). At -30 dBFS the engine adapts (1.02 dB above the optimum in sign mode
+and 0.21 dB in magnitude mode), while the former design froze every block
+there as coherent.
 
 The coherent case (noise with a tone at fs/16 on a converter without
 mismatch) froze every block in both modes. With one lane's B started 512 LSB
 from the others on a converter without mismatch, B stayed frozen in every
 block over 0 to 0.08 of the full rate, while over 0 to 0.28 the lane's B
-errors pointed toward the others in no more blocks than chance would give (z
-of 0.6 and 0.1 in sign mode, 1.0 and -0.6 in magnitude mode, against 3
-required), so the wideband cases miss.
+errors did not point toward the others in enough blocks (z of 0.6 and -0.3
+in sign mode, 2.5 and -0.8 in magnitude mode, against 3 required), so the
+wideband cases miss.
 
 The gain-step cases (gainstep) reproduce the closed-loop gain test of the
 top-level testbench on the C model: a converter without mismatch but one
@@ -1295,11 +1295,11 @@ is met when G of the stepped lane, less the mean of the others, ends within
 0.1% of its least-squares value, G of every other lane within 0.1% of their
 mean, and the coefficient spur falls by 20 dB. The net-B weights of section
 5.3.6 were made for these cases. With them all four meet in sign mode: G of
-the stepped lane ends 0.006% to 0.065% from its least-squares value, the
-other lanes within 0.075% of their mean, and the coefficient spur falls by
-26.7 to 37.7 dB. In magnitude mode all four meet as well, with G of the
-stepped lane 0.006% to 0.038% from its value, the other lanes within 0.022%
-of their mean and the coefficient spur 27.1 to 51.1 dB lower. Before the
+the stepped lane ends 0.006% to 0.080% from its least-squares value, the
+other lanes within 0.077% of their mean, and the coefficient spur falls by
+26.1 to 37.7 dB. In magnitude mode all four meet as well, with G of the
+stepped lane 0.006% to 0.034% from its value, the other lanes within 0.024%
+of their mean and the coefficient spur 27.4 to 51.1 dB lower. Before the
 net-B weights every case missed, with G of the stepped lane 0.31 to 0.36%
 short of its value in sign mode.
 
@@ -1307,7 +1307,7 @@ The input level of the default build was swept on noise over 0.02 to 0.08
 from -30 dBFS rms to -12.2 dBFS rms, the highest level at which no sample of
 the record reaches full scale (overrange starts at -12.1 dBFS), and on the
 tone from -30 to -1 dBFS. The points from -14.8 to -12.2 dBFS step the
-leading-one factor c = P/2^L(P) from 1.04 to 1.92. The point at -11 dBFS has
+leading-one factor c = P/2^L(P) from 1.04 to 1.93. The point at -11 dBFS has
 overrange and is reported without a target. The last two rows are runs of
 2^23 words, which show the steady state. The figures below are those of the
 sign-mode run of ``make gate`` on the final design, including the -16 dBFS
@@ -1316,48 +1316,41 @@ and -1 dBFS rows of the main list.
 =================  =====  ====  =========  =========================  ======  =======
 Input              dBFS   c     Overrange  Spur before/after/optimum  Excess  Settled
 =================  =====  ====  =========  =========================  ======  =======
-noise              -30.0  1.14  0          -11.2 / -42.2 / -42.5      +0.31   0.30M
-noise              -24.0  1.25  0          -17.2 / -49.0 / -49.1      +0.15   0.31M
-noise              -20.0  1.26  0          -21.2 / -52.9 / -53.4      +0.45   0.77M
-noise              -16.0  1.59  0          -25.2 / -56.4 / -57.5      +1.06   0.82M
-noise              -14.8  1.04  0          -26.3 / -57.6 / -58.6      +1.00   1.09M
-noise              -13.9  1.28  0          -27.2 / -58.1 / -59.6      +1.45   1.09M
-noise              -13.1  1.53  0          -28.0 / -58.5 / -60.3      +1.83   1.02M
-noise              -12.5  1.78  0          -28.6 / -59.0 / -61.0      +1.98   1.09M
-noise              -12.2  1.92  0          -29.0 / -59.1 / -61.3      +2.18   1.15M
-noise              -11.0  1.25  10         -30.1 / -59.8 / -62.5      +2.70   1.15M
-tone               -30.0  1.01  0          -11.2 / -50.3 / -48.0      -2.28   1.96M
-tone               -20.0  1.26  0          -21.2 / -72.0 / -62.4      -9.60   1.59M
-tone               -10.0  1.58  0          -31.0 / -107.6 / -80.4     -27.22  0.38M
-tone               -1.0   1.57  0          -38.8 / -105.5 / -89.8     -15.70  1.21M
-noise, 2^23 words  -30.0  1.12  0          -11.2 / -41.3 / -42.5      +1.19   0.30M
-noise, 2^23 words  -12.2  1.93  0          -28.9 / -60.4 / -61.3      +0.88   1.84M
+noise              -30.0  1.14  0          -11.2 / -41.5 / -42.5      +1.02   0.28M
+noise              -24.0  1.23  0          -17.2 / -48.8 / -49.1      +0.32   0.31M
+noise              -20.0  1.26  0          -21.2 / -52.7 / -53.4      +0.67   0.77M
+noise              -16.0  1.59  0          -25.2 / -56.8 / -57.5      +0.63   0.79M
+noise              -14.8  1.04  0          -26.3 / -57.8 / -58.6      +0.79   1.09M
+noise              -13.9  1.28  0          -27.2 / -58.6 / -59.6      +0.99   1.09M
+noise              -13.1  1.53  0          -28.0 / -59.2 / -60.3      +1.14   1.09M
+noise              -12.5  1.78  0          -28.6 / -59.8 / -61.0      +1.22   1.09M
+noise              -12.2  1.93  0          -29.0 / -60.1 / -61.3      +1.26   1.15M
+noise              -11.0  1.25  10         -30.1 / -61.1 / -62.5      +1.44   1.21M
+tone               -30.0  1.01  0          -11.2 / -48.5 / -48.0      -0.46   1.96M
+tone               -20.0  1.26  0          -21.2 / -68.8 / -62.4      -6.38   1.96M
+tone               -10.0  1.58  0          -31.0 / -103.7 / -80.4     -23.38  0.36M
+tone               -1.0   1.57  0          -38.8 / -106.3 / -89.8     -16.46  1.40M
+noise, 2^23 words  -30.0  1.11  0          -11.2 / -41.3 / -42.5      +1.19   0.28M
+noise, 2^23 words  -12.2  1.93  0          -28.9 / -61.0 / -61.3      +0.35   1.27M
 =================  =====  ====  =========  =========================  ======  =======
 
-The coefficient spur of the engine does not depend on the input level,
+The coefficient spur of the engine changes little with the input level,
 because the normalized errors are relative to P and only their signs are
 used, while the optimum at the output is set by the 12-bit quantization and
-falls by 1 dB per dB of level. From -20 dBFS up the engine leaves -61.9 to
--62.9 dBc of coefficient spur after 2^21 words, with G 295 to 340 LSB rms
-and S 692 to 841 LSB rms from the optimum, so the excess rises with the
-level and passes 1.5 dB from c = 1.53 (-13.1 dBFS) up. After 2^23 words at
--12.2 dBFS the coefficient spur is -67.9 dBc (G 134 and S 362 LSB rms from
-the optimum) and the excess 0.88 dB, so the engine is still converging at
-2^21 words there. With the former tracking gear the engine left -63 dBc of
-coefficient spur at every level, mostly in G. Bias from the unconverged B
-was ruled out by starting B at its least-squares value, which still left G
-400 LSB off (470 LSB without). Rounding of the normalized errors,
-coefficient resolution and saturation were ruled out because the
-coefficient spur was the same at every level and no sample reaches full
-scale below -12.1 dBFS.
+falls by 1 dB per dB of level. From -20 dBFS up the engine leaves -63.3 to
+-66.0 dBc of coefficient spur after 2^21 words, with G 290 to 342 LSB rms
+and S 440 to 669 LSB rms from the optimum, so the excess rises with the
+level, to 1.26 dB at -12.2 dBFS. After 2^23 words at -12.2 dBFS the
+coefficient spur is -72.3 dBc (G 141 and S 183 LSB rms from the optimum)
+and the excess 0.35 dB.
 
 No block of the sweep was frozen as coherent. The raw lane means carry the
 converter's own offsets, which in the drawn mismatch (seed kestrel) lie
 0.92% of full scale apart, below the spread limit of 1.56% (section 5.4) at
 every level.
 
-At -30 dBFS the coefficients are also coarser: K is 104 LSB (0.10 output
-LSB) from the optimum and G 1108 LSB after 2^21 words, against 24 and 320
+At -30 dBFS the coefficients are also coarser: K is 95 LSB (0.09 output
+LSB) from the optimum and G 1151 LSB after 2^21 words, against 17 and 316
 LSB at -16 dBFS. The statistics are taken from the rounded output, and the
 input is an integer, so the output of a lane is a staircase in K with steps
 of one LSB, smoothed only by the spread of G*x, S*(x_n - x_p) and B*(x_n +
@@ -1366,8 +1359,8 @@ of the long run, raising K of lane 0 by 64 LSB (1/16 output LSB) moved that
 lane's output mean by 0.98 LSB, and raising G by 512 LSB moved its power by
 1.3% instead of 0.2%. The engine balances the lane means on that staircase,
 which can leave K up to half an output LSB from the least-squares value. The
-long run at -30 dBFS ends 1.19 dB above the optimum after 2^23 words (G 1342
-LSB rms from it), against 0.31 dB after 2^21 words. Taking the statistics
+long run at -30 dBFS ends 1.19 dB above the optimum after 2^23 words (G 1331
+LSB rms from it), against 1.02 dB after 2^21 words. Taking the statistics
 from the exact sum with a few fraction bits kept, in place of the rounded
 output, would remove the staircase.
 
@@ -1395,29 +1388,32 @@ are in dBc and the excess is the residual spur against the optimum (target
 level (cases a, d, e, g, i, n and p, target 20 dB). Settling is given in
 units of 2^20 words (M), so its target of 2^21 words is 2M.
 
-=====  =========  =============================  =====  ===========================  =======  =========  =======  ================
-Case   Build      Input                          Mode   Spur before/after/optimum    Excess   Reduction  Settled  Targets
-=====  =========  =============================  =====  ===========================  =======  =========  =======  ================
-a      default    noise 0.02-0.08                sign   -25.14 / -56.46 / -57.42     +0.96    31.32      1.188    met
-b      default    noise 0-0.05                   sign   -25.17 / -56.20 / -56.41     +0.22    -          0.375    met
-c      default    tone at -1 dBFS                sign   -38.84 / -109.83 / -89.80    -20.03   -          0.438    met
-d      default    noise at -30 dBFS              sign   -11.18 / -42.17 / -42.48     +0.31    30.99      0.312    met
-e      default    noise at -12.2 dBFS            sign   -28.93 / -59.12 / -61.28     +2.16    30.19      1.312    residual missed
-f      default    tone at -10 dBFS               sign   -31.00 / -109.22 / -80.35    -28.87   -          0.375    met
-g      b16w14c20  noise 0.02-0.08                sign   -28.86 / -57.49 / -67.55     +10.06   28.62      1.438    residual missed
-h      b16w14c20  tone at -1 dBFS                sign   -40.46 / -119.18 / -109.25   -9.93    -          1.688    met
-i      b2w8c14    noise 0.02-0.08                sign   -27.64 / -30.99 / -30.51     -0.48    3.35       0.188    reduction missed
-j      b2w8c14    tone at -1 dBFS                sign   -42.35 / -50.47 / -49.93     -0.53    -          1.125    met
-k      default    bandwidth alone, noise 0-0.45  sign   -54.22 / -58.33 / -61.78     +3.45    -          2.312    both missed
-l      default    noise 0-0.373                  sign   -30.59 / -56.56 / -59.10     +2.54    -          0.812    residual missed
-m      default    tone at -1 dBFS                mag.   -38.84 / -121.15 / -89.80    -31.35   -          0.938    met
-n      default    noise 0.02-0.08                mag.   -25.14 / -56.21 / -57.42     +1.21    31.07      1.375    met
-o      b2w14c20   tone at -1 dBFS                mag.   -42.29 / -135.92 / -103.90   -32.02   -          0.438    met
-p      b2w14c20   noise 0.02-0.08                mag.   -27.76 / -75.59 / -76.19     +0.60    47.82      0.375    met
-=====  =========  =============================  =====  ===========================  =======  =========  =======  ================
+=====  =========  =============================  =====  ============================  =======  =========  =======  ========  ================
+Case   Build      Input                          Mode   Spur before/after/optimum     Excess   Reduction  Settled  Good      Targets
+=====  =========  =============================  =====  ============================  =======  =========  =======  ========  ================
+a      default    noise 0.02-0.08                sign   -25.14 / -56.86 / -57.42      +0.56    31.72      1.125    12 of 12  met
+b      default    noise 0-0.05                   sign   -25.17 / -56.23 / -56.41      +0.18    -          0.375    12 of 12  met
+c      default    tone at -1 dBFS                sign   -38.84 / -106.41 / -89.80     -16.61   -          1.438    12 of 12  met
+d      default    noise at -30 dBFS              sign   -11.18 / -42.47 / -42.48      +0.01    31.29      1.938    12 of 12  met
+e      default    noise at -12.2 dBFS            sign   -28.93 / -60.05 / -61.28      +1.23    31.12      1.250    12 of 12  met
+f      default    tone at -10 dBFS               sign   -31.00 / -104.07 / -80.35     -23.72   -          0.375    12 of 12  met
+g      b16w14c20  noise 0.02-0.08                sign   -28.86 / -57.49 / -67.55      +10.06   28.62      1.438    12 of 12  residual missed
+h      b16w14c20  tone at -1 dBFS                sign   -40.46 / -119.18 / -109.25    -9.93    -          1.688    12 of 12  met
+i      b2w8c14    noise 0.02-0.08                sign   -27.64 / -30.99 / -30.51      -0.48    3.35       0.188    12 of 12  reduction missed
+j      b2w8c14    tone at -1 dBFS                sign   -42.35 / -50.47 / -49.93      -0.53    -          1.125    12 of 12  met
+k      default    bandwidth alone, noise 0-0.45  sign   -54.22 / -58.13 / -61.78      +3.65    -          2.188    32 of 32  both missed
+l      default    noise 0-0.373                  sign   -30.59 / -56.85 / -59.10      +2.25    -          0.938    12 of 12  residual missed
+m      default    tone at -1 dBFS                mag.   -38.84 / -121.86 / -89.80     -32.06   -          0.875    12 of 12  met
+n      default    noise 0.02-0.08                mag.   -25.14 / -56.78 / -57.42      +0.64    31.64      1.250    12 of 12  met
+o      b2w14c20   tone at -1 dBFS                mag.   -42.29 / -135.92 / -103.90    -32.02   -          0.438    12 of 12  met
+p      b2w14c20   noise 0.02-0.08                mag.   -27.76 / -75.59 / -76.19      +0.60    47.82      0.375    12 of 12  met
+=====  =========  =============================  =====  ============================  =======  =========  =======  ========  ================
 
-Of the 39 figures, 6 miss their targets: the residual of cases e, g, k and
-l, the reduction of case i and the settling of case k. Every magnitude-mode case meets the targets.
+Of the 55 figures, 5 miss their targets: the residual of cases g, k and l,
+the reduction of case i and the settling of case k. Every magnitude-mode
+case meets the targets. The good column counts the good blocks among the
+qualified blocks of the last quarter, and a case meets it only when every
+one is good (the reset GOOD_BOUND of section 7).
 
 On the former design (B driven from D) the same target measured cases a to
 k only. There the noise at -30 dBFS froze every block (+31.30 dB), the tone
@@ -1425,10 +1421,10 @@ at -10 dBFS settled after 2.25M words, b16w14c20 ended +10.75 dB above the
 optimum on noise and +6.64 dB on the tone, b2w8c14 reduced the spur by
 5.2 dB and its tone settled after 2.31M words, and case k ended +2.82 dB
 above the optimum after 2.56M words. The final design meets cases d, f, h
-and j, which the former missed, and misses case e, which the former met at
-+1.33 dB. Cases a and b end further above the optimum than before (+0.48
-and +0.12 dB then), still within the target, and case k ends 0.63 dB
-further above it while settling sooner.
+and j, which the former missed, and case e at +1.23 dB against +1.33 dB
+then. Cases a and b end further above the optimum than before (+0.48 and
++0.12 dB then), still within the target, and case k ends 0.83 dB further
+above it while settling sooner.
 
 9.4 Evaluation of the three revisions
 -------------------------------------
@@ -1520,7 +1516,7 @@ The reasons of the misses that remain are these.
   white noise, bandwidth mismatch alone and the tone followed by noise): at
   the least-squares bank the lanes' own correlations at lags 2 and 3 are not
   equal (section 10), so the point where every lane error is zero is not the
-  least-squares bank. B settles 646 to 1106 LSB rms from its least-squares
+  least-squares bank. B settles 647 to 1007 LSB rms from its least-squares
   value at eight lanes in sign mode, and G and S settle where the lanes'
   powers and pair sums are equal for that B. The net weights do not move
   that point (section 5.3.6). On an intermediate model with the former e_s,
@@ -1551,9 +1547,9 @@ those of ``make targets`` (section 9.3), the C-model figures those of
 the test results those of ``make test`` and ``make long-test``.
 
 * Wideband noise and bandwidth mismatch alone. With bandwidth mismatch alone
-  over 0 to 0.45 of the full rate the RTL ends 3.45 dB above the optimum and
-  comes within 1 dB of its steady level only after 2.312M words (case k),
-  and noise over 0 to 0.373 ends 2.54 dB above it (case l). At the
+  over 0 to 0.45 of the full rate the RTL ends 3.65 dB above the optimum and
+  comes within 1 dB of its steady level only after 2.188M words (case k),
+  and noise over 0 to 0.373 ends 2.25 dB above it (case l). At the
   least-squares 3-tap bank the lanes' own correlations at lags 2 and 3 are
   not equal on such inputs, while those at lags 0 and 1 are. From the lane
   responses of the gate's draw, their rms spread over the lanes is 9.0e-4
@@ -1564,35 +1560,35 @@ the test results those of ``make test`` and ``make long-test``.
   bank, and G and S settle where the lanes' powers and pair sums are equal
   for the B that is reached. The statistics of section 4 cannot meet the 1.5
   dB figure on these inputs with these errors. On the gate the same inputs
-  end 2.55 to 4.71 dB above the optimum at eight lanes in sign mode (white
-  noise 5.72 dB in its interleaving error), with B 646 to 1106 LSB rms from
-  its least-squares value (``make gate``), and 1.99 to 3.19 dB in magnitude
-  mode (white noise 4.88 dB). Without bandwidth mismatch noise over 0.15 to
-  0.35 still ends 2.52 dB above the optimum in sign mode, with B 216 LSB rms
+  end 2.44 to 4.27 dB above the optimum at eight lanes in sign mode (white
+  noise 6.01 dB in its interleaving error), with B 647 to 1007 LSB rms from
+  its least-squares value (``make gate``), and 1.71 to 2.80 dB in magnitude
+  mode (white noise 4.55 dB). Without bandwidth mismatch noise over 0.15 to
+  0.35 still ends 2.67 dB above the optimum in sign mode, with B 226 LSB rms
   from its least-squares value against 64 (met in magnitude mode with B at
-  37 LSB, and B at 1859 and 701 LSB against 256 at sixteen lanes), because B
+  35 LSB, and B at 1859 and 701 LSB against 256 at sixteen lanes), because B
   moves only in the lag-3 blocks, where the far sums observe it through the
   front end's tilt alone. With one lane's B started 512 LSB from the others
   on a converter without mismatch (noise over 0 to 0.28), the lane's B
-  errors point toward the others in no more blocks than chance would give (z
-  of 0.6 and 0.1 in sign mode and 1.0 and -0.6 in magnitude mode, against
-  3).
-* Noise at -12.2 dBFS. The RTL ends 2.16 dB above the optimum (case e)
-  against 1.5 dB. The former design met this case at 1.33 dB, so this is a
-  regression of the final design, and its cause has not been found. On the
-  gate the excess after 2^21 words rises with the level, from 0.15 dB at -24
-  dBFS to 2.18 dB at -12.2 dBFS, and passes 1.5 dB from -13.1 dBFS up, while
-  the coefficient spur stays at -61.9 to -62.9 dBc, so the falling optimum
-  uncovers it. After 2^23 words at -12.2 dBFS the excess is 0.88 dB
-  (``make gate``), so the engine is still converging at 2^21 words at the
-  top of the range in sign mode. In magnitude mode the excess is 0.44 to
-  2.11 dB over the sweep, and the run of 2^23 words at -12.2 dBFS ends 2.81
-  dB above the optimum without settling.
-* Two lanes on noise over 0 to 0.373. The net-B weights of section 5.3.6
-  took this case from 0.74 dB above the optimum to 6.67 dB above it in sign
-  mode, with B 1961 LSB rms from its least-squares value, and from 4.99 to
-  6.13 dB in magnitude mode (``make gate``, section 9.4). The cause has not
-  been found.
+  errors do not point toward the others in enough blocks (z of 0.6 and -0.3
+  in sign mode and 2.5 and -0.8 in magnitude mode, against 3).
+* Two lanes on noise over 0 to 0.373. The gate ends 6.67 dB above the
+  optimum in sign mode and 6.13 dB in magnitude mode, with B 1961 LSB rms
+  from its least-squares value (``make gate``, section 9.4). This is a
+  blind limit of the noise record, not of the mismatch. At two lanes B is
+  seen apart from G only in the lag-2 sums (section 5.3.6). From the lane
+  responses of the draw the lanes' correlations at the least-squares bank
+  agree within 7e-8, 5e-7 and 1.5e-5 of the power at lags 0, 1 and 2, so the
+  errors are zero there, but on the gate's 2^21-word record they differ by
+  1.3e-3, 6.2e-4 and 1.0e-3, the noise's own lane content. The bank that
+  zeroes the errors on that record lies 1600 LSB of B from the least-squares
+  bank and ends 2.7 dB above the optimum, and one LSB of B moves the net B
+  error by 5.3e-7 of the power against a block noise of 4.3e-3 at 2^14
+  words, so the record locates B to about 700 LSB rms at best. These figures
+  come from traces of the gate's case on the C model, outside the make
+  targets. The 0.74 dB before the net-B weights came from the draw: with the
+  plain gradient B closed on two of six mismatch draws and ended 1900 to
+  3417 LSB away on the others.
 * Sixteen lanes (b16w14c20) on noise. Noise over 0.02 to 0.08 ends 10.06 dB
   above the optimum on the RTL (case g). At sixteen lanes the block means
   carry the input near multiples of fs/16 into e_k (1825 LSB rms of K on the
@@ -1640,14 +1636,31 @@ the test results those of ``make test`` and ``make long-test``.
   therefore caught at sixteen lanes only from -21.7 dBFS up. A converter
   with larger offsets than specified needs a lower MEAN_SHIFT, or every
   block is frozen as coherent.
+* A tone near an even multiple of fs/(2*LANES) in short blocks. In the
+  ``near_tone`` run 0.00176 of the full rate from 2*fs/16 on the default
+  build, in blocks of 2^10 words, each lane sees the tone near DC. Its
+  partial cycles leave up to 40 LSB in every block mean, as much as the lane
+  offsets, so K of no lane converges and the interleaving error does not fall
+  by 12 dB within 48 blocks (``make test``). Gain and delay are corrected.
+  The runs of the same test near fs/(2*LANES) pass.
 * Input on its own interleaving images. No test of section 5.4 catches input
   whose components lie on each other's interleaving images (frequencies
   adding up to, or differing by, a multiple of fs/LANES, such as two equal
   tones at 0.20 and 0.30 of the full rate at eight lanes). Such input makes
   the lane powers and pair sums differ without any mismatch, and the bank
   moves to cancel that content as mismatch, limited by the clamps in force
-  and, once a good block has armed it, by the guard. No run of the gate or
-  the testbench measures this case.
+  and, once a good block has armed it, by the guard. The top-level
+  ``revert_again`` test runs these two tones at 0.3 of full scale rms each
+  after noise over 0.02 to 0.08 has brought the engine into tracking and a
+  good block has armed the guard, with REVERT_COUNT 4, REVERT_BOUND at its
+  reset value and GOOD_BOUND at a quarter of its reset value. Every tone
+  block lies above REVERT_BOUND, the guard reverts after every fourth bad
+  block with armed kept, each revert puts the last-good bank of the noise in
+  force, and once the noise returns the interleaving error over the last
+  eight blocks ends within 3 dB of its level before the tones. Between two
+  reverts the bank takes three updates on the tones, and the test does not
+  check the error then. No test runs such input before the guard is armed,
+  where only the clamps hold the bank.
 * The top-level ``outlier`` tests fail the rule that the other lanes' mean
   moves by at most delta/LANES + 1 LSB at every block, in 12 runs of
   ``make test`` and 2 of ``make long-test`` on every build, although the all-lane means are held. On
@@ -1673,6 +1686,26 @@ the test results those of ``make test`` and ``make long-test``.
   0.0012 of the power against a block-to-block noise of 0.0049 at 2^11
   words, so the sign updates mostly follow noise. There is no false
   equilibrium, and the two-lane rule stands.
+* The outlying lane of the ``outlier`` tests does not close a quarter of
+  its distance in S (9 of the 14 failing runs), G (3) or K within the run
+  lengths of the verification plan. On this input S is below the blind
+  limit of a run of 60 blocks of 2^11 words. With the bank held, the
+  outlier's S offset moves its e_s by 0.06 to 0.23 of the block-to-block
+  noise of e_s, 0.5 to 2.3 over the whole run, so even a loop that averaged
+  e_s over the run and applied the exact correction would end outside 0.75
+  of the distance on five of the ten 14-bit runs. Closing a quarter in 95%
+  of runs needs about 2^20 to 2^22 words per lane. On the 8-bit builds at
+  the test's 16 LSB rms the skew correction of the outlier stays below half
+  an output LSB, so the output does not change with S and G is seen only on
+  the largest samples. G in magnitude mode (seeds thistle and cumin) follows
+  the unclosed B, which looks like G = 1.77 B in the power sums. These
+  figures come from replays of the runs' inputs through the C model,
+  outside the make targets. Two rule changes were tried on the model, e_s
+  without its far term and a fixed magnitude-mode step of G in acquisition,
+  and neither closes more runs. The second closes both magnitude-mode G runs
+  but loses 9 of 15 magnitude-mode gate cases. Of 48 further draws of the
+  test's input the final design closes 20. The former design left 9 of the
+  14 runs unclosed as well, behind the first error of the test.
 * The top-level ``bandwidth`` tests (6 runs of ``make test`` and 4 of
   ``make long-test``) and ``g3_switch`` tests (4 and 2 runs) fail on every
   build where they run, because G, K or B of a

@@ -81,8 +81,8 @@ top tests        ``make top-test``        yes  ``regress.list``, 216 runs on six
                                                190 pass and 26 known failures
 Verilator tests  ``make verilator-test``  yes  ``verilator.list``, 15 top and 4 unit runs
 elaboration      ``make elab``            yes  synthesis elaboration check, six builds
-mutants          ``make mutants``         yes  48 rows, 44 killed, four proved
-                                               equivalent, none waived
+mutants          ``make mutants``         yes  53 rows, 48 killed, four proved
+                                               equivalent, one waived
 formal           ``make formal``          yes  three proofs, seven tasks (section 5)
 algorithm gate   ``make gate``            no   results in design specification section 9.2
 misadjustment    ``make misadjust``       no   results in design specification section 9.1
@@ -109,11 +109,11 @@ are the checks of the revised bandwidth estimate. ``known_failures.list``
 also names eight runs of ``long.list``, four of ``bandwidth`` and two each
 of ``g3_switch`` and ``outlier``, for the same reasons. The
 ``tracking_long`` runs of ``regress.list`` pass on every build. On the final
-design ``make long-test`` passed 220 of the 228 runs of ``long.list``, the
+design ``make long-test`` passed 226 of the 234 runs of ``long.list``, the
 eight listed runs failing, and its two runs of 2^25 words in tracking held
 the all-lane mean of every field within 0.5 LSB in sign and magnitude mode.
 
-The table holds 48 rows, 23 of them in control logic. Eight rows left it
+The table holds 53 rows, 25 of them in control logic. Eight rows left it
 because their lines are gone: M09, M18, M19 and M32 (the step rule,
 rewritten in ``chg_adapt_step.sv`` without D), M24, M25 and M27 (the pass 1
 steps and the cross sums that the error former no longer has) and M43 (the
@@ -125,8 +125,12 @@ the error former and the adaptation changed by the revised bandwidth
 estimate (seeds osprey, harrier and peregrine), four in each and half of
 them in control logic. M47 and M49 reach a line that only the two-lane and
 four-lane builds build, so they run on b2w8c14 and b4w14c20. M55 applies the
-same fault as M22 to the same line. The rows below survive their tests and
-are proved equivalent to the RTL for the reasons given.
+same fault as M22 to the same line. Five more, M57 to M61, were drawn over
+the lines of the degenerate and DC tests, the guard's revert and the S row
+span (seed juniper-berry). They run on the error former's unit bench at
+b16w14c20, the only build whose S row span has a far term, and on
+``revert_again``. The rows below survive their tests and are proved
+equivalent to the RTL for the reasons given.
 
 =====  ========================  ====================================================
 Row    File                      Reason no test can kill it
@@ -148,9 +152,16 @@ whose waiver begins with "equivalent", it then runs eqy with the SymbiYosys
 strategy on the module that holds the line (M54 on ``chg_adapt``, which
 encloses it), the original against the mutated copy at the default build,
 with one partition per net, and only a PASS marks the row proved. The last
-run of the final design (``make ci``) killed 44 of the 48 rows and proved
-M10, M37, M38 and M54 equivalent, so no row is waived. The same proof step
-fails on M03 and M44, which are not equivalent.
+run of the final design (``make ci``) killed 48 of the 53 rows and proved
+M10, M37, M38 and M54 equivalent. The same proof step fails on M03 and M44,
+which are not equivalent.
+
+M61 survives and is waived (limit 2). It turns the arithmetic shift of the
+block's power sum in the DC test into a logical one, which differs only on a
+negative sum. The sum adds the squared lane samples in SUM_W bits, with at
+least two bits above its largest value, so it is never negative, but the
+invariant lies in the accumulators of the error former's front end, and a
+proof within ``chg_error_qual`` cannot see it.
 
 Case k of ``make targets`` has bandwidth mismatch alone, drawn within +-3% of
 the 0.5 fs front-end corner, on noise from 0 to 0.45 of the full rate at
@@ -160,9 +171,9 @@ is the median spur of the last quarter. The figures are given below.
 ==============================  =============================  ==========  ======
 Figure                          Result                         Target      Status
 ==============================  =============================  ==========  ======
-spur before / after / optimum   -54.2 / -58.3 / -61.8 dBc
-after against the optimum       3.45 dB above                  1.5 dB      missed
-within 1 dB of the steady spur  2.31M samples per lane         2^21        missed
+spur before / after / optimum   -54.2 / -58.1 / -61.8 dBc
+after against the optimum       3.65 dB above                  1.5 dB      missed
+within 1 dB of the steady spur  2.19M samples per lane         2^21        missed
 ==============================  =============================  ==========  ======
 
 These are the figures of the final design (design specification, section
@@ -758,7 +769,7 @@ S1     ``s1_coherent`` and the coherent case of ``make gate``           top in C
 S2     ``chg_adapt_tb`` (B moves by -sign(e_b), against the model),     unit in CI, gate not in CI
        ``make gate`` (B rule between lanes)
 S3     ``make gate`` case flat373-8 and ``make targets`` case l         open, known issue, not in
-       measure the miss (2.79 and 2.54 dB above the optimum)            CI
+       measure the miss (2.44 and 2.25 dB above the optimum)            CI
 S4     ``block_edges``, an update replaces a shadow write made on the   in CI
        start edge of the first enabled block
 G1     ``make misadjust`` and ``make gate GATE_OPTIONS=--magnitude``,   unit in CI, top in CI
