@@ -418,13 +418,22 @@ B is a Gershgorin bound on the loop gain of any lane pattern of B:
 h'(B) is unsigned in HW bits. For S the step shift needs only the loop gain
 of the lane patterns of S with G and B held. The pair term of e_s (section
 5.5) carries R0, which is below twice its normalized unit, so the row sum of
-that part is below 8 c_1(S, S) + 4 c_d(S, S) and is bounded with one
-product:
+that part is below 8 c_1(S, S) + 4 c_f(S, S), with c_f(S, S) =
+prod(w_f(S), w_f(S)). Sign mode bounds it with one product. Magnitude mode
+takes that bound itself, which needs c_f(S, S) as a second product:
 
 .. code-block:: text
 
-   a_S    = abs(w_1(S)) + abs(w_f(S))                (WW bits, unsigned)
-   s_row  = trunc(a_S * a_S, EF) << 3                (HW bits, unsigned)
+   sign mode:       a_S   = abs(w_1(S)) + abs(w_f(S))        (WW bits, unsigned)
+                    s_row = trunc(a_S * a_S, EF) << 3
+   magnitude mode:  a_S   = abs(w_1(S))
+                    s_row = (trunc(a_S * a_S, EF) << 3) + (c_f(S, S) << 2)
+
+s_row is unsigned in HW bits. Below sixteen lanes w_f(S) is zero (section
+5.5) and both modes give 8 c_1(S, S). At sixteen lanes the sign-mode bound
+also carries the cross term 16 abs(w_1(S) w_f(S)) and is three times the
+magnitude-mode bound on the low and high tones of the gate. In magnitude
+mode it would slow the smooth skew patterns two to four times (section 6.2).
 
 The freeze test of section 5.3.3 needs E(G, G, 0), E(G, B, 0) and E(B, B, 0)
 besides.
@@ -474,10 +483,13 @@ gain of section 5.3.2 counted once more:
    r_S = L(s_row) - C                        (0 when s_row = 0)
    r_B = L(h'(B)) - C                        (0 when h'(B) = 0)
 
-One LSB of G moves e_g by 16 c with c = P/2^L(P) below 2, and trunc(e_s,
-r_S) and trunc(e_b, r_B) are at most half the Gauss-Newton step of S and B
-for every lane pattern, with the other fields held. The shifts are 6 bits,
-signed.
+One LSB of G moves e_g by 16 c with c = P/2^L(P) below 2. With the other
+fields held, trunc(e_b, r_B) is at most half the Gauss-Newton step of B for
+every lane pattern, and trunc(e_s, r_S) stays below the full Gauss-Newton
+step of S, and below half of it where c times the mantissa of s_row is at
+most 2. The truncation of the products in s_row can raise the S figure to
+1.0074 of the step (lag-3 blocks with c near 2), where the loop still
+converges. The shifts are 6 bits, signed.
 
 5.3.5 Schedule
 ^^^^^^^^^^^^^^
@@ -498,20 +510,23 @@ Cycle      Step
 11 to 12   prod(w_P(G), w_1(B)) and prod(w_P(G), w_d(B)) issued
 13 to 16   c_1(S, B), c_d(S, B), s_gain and a_S * a_S issued
 17         own-lane entries h_G, h_B and h_GB
+17         c_f(S, S) issued
 18         B sensitivity test, c_P(G, B) - h_GB
 18 to 20   the three prod_DW products of the det test issued
 19         b_P, b_1 and b_d
 21 to 25   row sum h'(B) and r_B
 22         s_gain test
-23         r_S
+24         r_S
 27 to 28   det test in two halves, freeze flags
 29         verdict formed from the flags and the qualifier
 =========  ===============================================================
 
 The verdict is registered in the next cycle, T+46+LANES. Pass 2 first
 multiplies by b_P, b_1 and b_d in cycle 21, which leaves one cycle of
-margin, and they are held until the next block. The multiplier is idle only in cycle
-17, so s_row, b_1 and b_d added no cycle to the sequence.
+margin, and they are held until the next block. c_f(S, S) is issued in both
+modes and at every build, where it is zero below sixteen lanes, and takes
+cycle 17, the last idle cycle of the multiplier. s_row, b_1 and b_d
+therefore added no cycle to the sequence.
 
 5.3.6 B weights net of G
 ^^^^^^^^^^^^^^^^^^^^^^^^
@@ -791,14 +806,26 @@ sixteen), and a cap at every step would move it by a few percent of its
 error per block.
 
 In magnitude mode the loop gain of S and B is at most 2^-q' for every lane
-pattern of the field with the other fields held (section 5.3.4), and that
-of G is at most 2^-q' as well, because r_G = 5 covers the 16 c of e_g. The
-joint loop of G and B can exceed that bound. Its largest gain at q' = 0 is
-1.146 on noise over 0 to 0.05 at sixteen lanes with c near 2 (1.587 with the
-plain B gradient), so that loop overshoots there but stays stable.
+pattern of the field with the other fields held, up to the truncation of
+section 5.3.4, and that of G is at most 2^-q' as well, because r_G = 5
+covers the 16 c of e_g. The joint loop of G and B can exceed that bound.
+Its largest gain at q' = 0 is 1.146 on noise over 0 to 0.05 at sixteen lanes
+with c near 2 (1.587 with the plain B gradient), so that loop overshoots
+there but stays stable.
 Because q is first brought within the bounds of the mode, a change of
 MAGNITUDE or of the gear settings takes effect at the next update of each
 field.
+
+The smooth skew patterns of S reach e_s far weaker than the strongest one
+(section 9.1), so in magnitude mode they move at a small part of 2^-q' per
+block. At sixteen lanes the magnitude-mode s_row of section 5.3.2 raises
+that part two to four times. Measured on the C model at q' = 0 with a pure
+pattern committed on a converter without mismatch (b16w14c20), the
+smoothest pattern moved by 0.054 to 0.058 of its error per block in lag-2
+blocks and by 0.18 to 0.20 in lag-3 blocks on the low and high tones of the
+gate, against 0.027 to 0.029 and 0.045 to 0.050 with the sign-mode s_row.
+The largest gain of any pattern was 0.78, on those tones and on noise over
+0 to 0.05, 0.15 to 0.35, 0.40 to 0.48 and 0 to 0.5 of the full rate.
 
 6.3 New value
 -------------
@@ -833,8 +860,9 @@ first update of each field therefore brings the reset QINIT within the shift
 bounds (section 6.2). On the default build K starts at shift 4 and G, S and
 B at 7, instead of 1 and 0, so the first few acquisition blocks take steps up
 to 8 times (K) and 128 times (G, S and B) smaller than from SHIFT_MIN.
-Software that wants the start at SHIFT_MIN commits a bank after setting
-MAGNITUDE.
+The 16-lane builds reset the acquisition SHIFT_SPAN of S to 0 (section 9.1),
+so there S starts at SHIFT_MIN in either case. Software that wants the start
+at SHIFT_MIN commits a bank after setting MAGNITUDE.
 
 The reset start is kept on purpose. A reload of q at SHIFT_MIN on a change of
 MAGNITUDE was tried, and in the top-level ``outlier`` test in magnitude mode
@@ -1125,6 +1153,25 @@ Taking 4 in acquisition moved the high tone at sixteen lanes from 5.3 to 9.5
 dB below the optimum and noise over 0.02 to 0.08 from 11.2 to 12.5 dB above
 it (``make gate`` on a model variant), so it was not kept.
 
+In magnitude mode the step is proportional to e_s, so a smooth pattern is
+not hidden by a limit cycle but moves at its own gain, a small part of the
+bound that r_S sets for the strongest pattern. At sixteen lanes with the
+sign-mode s_row that gain was 0.03 to 0.05 per block at q = 0. In acquisition
+the shift of S also started from the reset QINIT (section 6.4) and rose at
+every sign change of a lane's error, so the low and high tones ended 32.61
+and 44.99 dB above the optimum, with S 486 and 1530 LSB rms from it. The
+magnitude-mode s_row of section 5.3.2 raises that gain two to four times,
+and the 16-lane builds reset the acquisition SHIFT_SPAN of S to 0, so S runs
+at SHIFT_MIN in both gears there. The tones then end 19.71 and 19.50 dB
+below the optimum, with S 5 and 7 LSB rms from it (``make gate
+GATE_OPTIONS=--magnitude``), and 21.3 to 22.7 dB below it on two other
+mismatch draws. Either change alone leaves them above the optimum, by 2.16
+and 4.34 dB with the s_row alone and by 29.24 and 39.56 dB with the span
+alone (model variants). The 16-lane noise cases move both ways. Noise over
+0.15 to 0.35 goes from 6.51 to 3.24 dB above the optimum and noise over 0 to
+0.05 from 2.90 to 6.44 dB, with S 7856 LSB rms from its optimum against
+3346. The other builds are unchanged in both modes.
+
 At sixteen lanes the block means carry the input near multiples of fs/16
 into e_k, so K takes 3 more on its acquisition QMIN and 4, 3 and 3 more on
 its tracking bounds. Noise over 0.02 to 0.08 on b16w14c20 then ends 11.2 dB
@@ -1206,19 +1253,19 @@ tone low          2      -16.99   0      1.40M    met     -32.39     0     0.63M
 tone high         2      -13.08   0      1.40M    met     -19.88     0     1.34M    met
 tone, noise       2      +3.46    2113   0.31M    missed  +7.83      1825  -        missed
 low14             2      -0.35    1744   1.01M    met     -0.38      1744  1.90M    met
-flat 0-0.373      16     +7.91    3760   0.79M    missed  +7.19      3778  1.21M    missed
-flat 0-0.115      16     +10.63   4398   1.02M    missed  +8.03      4035  1.27M    missed
-flat 0-0.05       16     +8.25    4051   1.09M    missed  +2.90      4051  1.21M    missed
-flat 0.02-0.08    16     +11.17   4041   1.15M    missed  +7.71      4041  1.27M    missed
-flat 0.15-0.35    16     +6.81    5903   0.82M    missed  +6.51      4096  1.27M    missed
-flat 0.40-0.48    16     +2.50    10156  0.54M    missed  +0.95      9794  0.93M    met
-white             16     +5.10 e  4274   0.02M    missed  +5.11 e    4785  0.02M    missed
-bw 0-0.28         16     +12.23   4094   0.99M    missed  +11.16     3828  1.21M    missed
-bw 0-0.45         16     +5.71    3737   0.82M    missed  +5.51      3940  0.99M    missed
-tone low          16     -9.35    0      1.40M    met     +32.61     0     1.21M    missed
-tone high         16     -5.32    0      1.46M    met     +44.99     0     1.21M    missed
-tone, noise       16     +5.06    4100   0.43M    missed  +3.56      4277  1.15M    missed
-0.15-0.35, no bw  16     +5.61    1859   0.88M    missed  +4.77      701   1.27M    missed
+flat 0-0.373      16     +7.91    3760   0.79M    missed  +5.08      4074  1.21M    missed
+flat 0-0.115      16     +10.63   4398   1.02M    missed  +6.83      4039  1.40M    missed
+flat 0-0.05       16     +8.25    4051   1.09M    missed  +6.44      4051  1.90M    missed
+flat 0.02-0.08    16     +11.17   4041   1.15M    missed  +5.78      4041  1.96M    missed
+flat 0.15-0.35    16     +6.81    5903   0.82M    missed  +3.24      4061  1.21M    missed
+flat 0.40-0.48    16     +2.50    10156  0.54M    missed  +0.40      9426  1.02M    met
+white             16     +5.10 e  4274   0.02M    missed  +6.37 e    4277  0.02M    missed
+bw 0-0.28         16     +12.23   4094   0.99M    missed  +8.30      3971  1.21M    missed
+bw 0-0.45         16     +5.71    3737   0.82M    missed  +3.41      4176  1.02M    missed
+tone low          16     -9.35    0      1.40M    met     -19.71     0     0.96M    met
+tone high         16     -5.32    0      1.46M    met     -19.50     0     1.21M    met
+tone, noise       16     +5.06    4100   0.43M    missed  +3.02      4282  1.15M    missed
+0.15-0.35, no bw  16     +5.61    1859   0.88M    missed  +4.61      210   1.34M    missed
 ================  =====  =======  =====  =======  ======  =========  ====  =======  ======
 
 In sign mode the cases on which B is frozen at eight lanes (noise over 0 to
@@ -1228,9 +1275,9 @@ meet them at sixteen lanes. Noise over 0 to 0.373 at two lanes ends 6.67 dB
 above the optimum, against 0.74 dB before the net-B weights (section 9.4).
 In magnitude mode the same cases meet the targets at eight and two lanes, as
 do the tone followed by noise and noise over 0.15 to 0.35 without bandwidth
-mismatch at eight lanes and noise over 0.40 to 0.48 at sixteen lanes, while
-the tones at sixteen lanes end 32.61 and 44.99 dB above the optimum. The
-misses are listed with their reasons in section 10.
+mismatch at eight lanes and noise over 0.40 to 0.48 and the tones at sixteen
+lanes (19.71 and 19.50 dB below the optimum, section 9.1). The misses are
+listed with their reasons in section 10.
 
 The other builds, the input level sweep and the long runs (2^23 words) were
 run in both modes as goals, with the results below. Their settling is not
@@ -1244,9 +1291,9 @@ Case             Lanes  Sign    B     Settled  Result  Magnitude  B     Settled 
 band-b2w8c14     2      +0.16   28    0.16M    missed  +0.07      22    0.13M    missed
 low-b2w8c14      2      -1.50   27    0.16M    met     +0.18      27    0.13M    met
 tone-b2w8c14     2      -0.11   0     1.96M    met     -11.42     0     1.52M    met
-band-b16w8c14    16     +0.75   63    0.16M    missed  +0.68      63    0.13M    missed
-low-b16w8c14     16     +0.81   63    0.14M    met     +1.15      63    0.13M    met
-tone-b16w8c14    16     -2.50   0     -        met     -3.38      0     -        met
+band-b16w8c14    16     +0.75   63    0.16M    missed  +1.16      63    0.13M    missed
+low-b16w8c14     16     +0.81   63    0.14M    met     +1.42      63    0.13M    met
+tone-b16w8c14    16     -2.50   0     -        met     +0.14      0     1.96M    met
 band-b4w14c20    4      +0.52   2904  0.87M    met     +0.52      2904  0.31M    met
 low-b4w14c20     4      +0.08   2910  0.61M    met     +0.10      2910  0.30M    met
 tone-b4w14c20    4      -16.92  0     1.40M    met     -27.47     0     0.47M    met
@@ -1271,7 +1318,7 @@ long-level-12.2  8      +0.35   702   1.27M    met     +1.45      702   7.16M   
 
 The 8-bit builds meet the residual figure on noise over 0.02 to 0.08 but
 reduce the spur by 2.72 dB (b2w8c14) and 2.95 dB (b16w8c14) in sign mode and
-by 2.81 and 3.02 dB in magnitude mode, which is why those rows miss (section
+by 2.81 and 2.54 dB in magnitude mode, which is why those rows miss (section
 10). At -30 dBFS the engine adapts (1.02 dB above the optimum in sign mode
 and 0.21 dB in magnitude mode), while the former design froze every block
 there as coherent.
@@ -1602,20 +1649,16 @@ the test results those of ``make test`` and ``make long-test``.
   dB below the optimum). On the gate every noise case at sixteen lanes
   misses in sign mode (2.50 to 12.23 dB above the optimum), with S 3738 to
   9271 LSB rms from it (``make gate``), and in magnitude mode every one but
-  noise over 0.40 to 0.48 (2.90 to 11.16 dB above).
+  noise over 0.40 to 0.48 (3.02 to 8.30 dB above). The magnitude-mode S
+  bound and acquisition span of section 9.1 took noise over 0 to 0.05 from
+  2.90 to 6.44 dB above the optimum in magnitude mode, with S 7856 LSB rms
+  from it.
 * One lane's gain step at sixteen lanes. The gain-step goal of section 9.2
   for the other lanes (G within 0.1% of their mean) is shown there only on
   the one draw that the gate runs, with the other lanes within 0.075% of
   their mean (``make gate``). Other draws at sixteen lanes can miss it, with
   the lanes next to the stepped one outside 0.1% of the others' mean, and
   none of them is run.
-* Magnitude mode at sixteen lanes on tones. The low and high tones end 32.61
-  and 44.99 dB above the optimum (``make gate GATE_OPTIONS=--magnitude``),
-  with S 486 and 1530 LSB rms from it, against 9.35 and 5.32 dB below it in
-  sign mode. The magnitude step is proportional to e_s with the gain of the
-  alternating pattern, so a smooth skew pattern moves 26 times slower than
-  the alternating one, and the shift cannot go below 0. The RTL was not
-  measured on this case.
 * The 8-bit builds reduce the spur on noise over 0.02 to 0.08 by 3.35 dB on
   b2w8c14 (case i) against the 20 dB goal, while the residual lies 0.48 dB
   below the optimum. The least-squares bank of an 8-bit build is never 20 dB
@@ -1626,7 +1669,7 @@ the test results those of ``make test`` and ``make long-test``.
   bank's (verification plan). Three of them still fail (``make test``), with
   G or S of some lanes on the wrong side of a mismatch below the output's
   resolution. On the gate the reduction is 2.72 dB on b2w8c14 and 2.95 dB on
-  b16w8c14 in sign mode and 2.81 and 3.02 dB in magnitude mode
+  b16w8c14 in sign mode and 2.81 and 2.54 dB in magnitude mode
   (``make gate``).
 * Within one block the coherent test cannot tell a DC alias from a converter
   offset. With offsets at the +-0.5% bound a tone at fs/LANES is caught only

@@ -23,7 +23,9 @@ the review of the B weights net of G found J1 to J4, each worked on the C
 model and the gate. Defects found at the ports of the released design and
 their causes (K1, K2, K6 to K9) changed the degenerate band, the guard's
 armed rule, the far term of e_s and the reset guard bounds, and the review
-of those changes found K3 to K5 (K4 in the corrector, listed as V15).
+of those changes found K3 to K5 (K4 in the corrector, listed as V15). The
+magnitude-mode S bound at sixteen lanes fixed K10, and its review found K11
+to K13.
 Every finding, its fix and the test or run that covers it are listed below.
 Where a later change replaced a fix, the row says so, and the last column
 names the tests and runs of the final design with their state. The severity is high where the fault corrupts data or stops
@@ -599,6 +601,47 @@ and low where only the text or a branch that never acts is wrong.
        distribution in steady state and in a real divergence (section 7).
      - ``make targets`` (good blocks in the last quarter of every case),
        ``r9_revert``.
+   * - K10
+     - In magnitude mode at sixteen lanes the tones ended 32.61 and 44.99 dB
+       above the optimum. r_S was set by the sign-mode bound, whose cross
+       term made it three times the strongest pattern's gain there, the
+       smooth patterns moved 0.03 to 0.05 of their error per block at
+       q = 0, and in acquisition the shift of S rose from the reset QINIT
+       at every sign change.
+     - high
+     - In magnitude mode s_row drops the cross term and adds 4 c_f(S, S),
+       one more product in the idle cycle 17, and the 16-lane builds reset
+       the acquisition SHIFT_SPAN of S to 0 (sections 5.3.2, 5.3.5, 9.1).
+     - ``make gate GATE_OPTIONS=--magnitude`` (tone-16 and tonehigh-16),
+       ``make targets`` cases q and r, ``chg_error_tb`` on b16w14c20,
+       ``test_model``.
+   * - K11
+     - The same change raises the S step on block noise at sixteen lanes
+       four times. From a bank without mismatch on noise over 0 to 0.05
+       (b16w14c20, q' = 0) one block moves S by 24744 LSB rms against 6186,
+       and on the gate noise over 0 to 0.05 ends 6.44 dB above the optimum
+       against 2.90 dB, low-b16w8c14 1.42 dB against 1.15 dB.
+     - medium
+     - None. Three gear settings tried on the model (a tracking SHIFT_MIN
+       of S one or two higher, an acquisition span of 2) either lost a
+       tone or moved the noise case further. Both 16-lane noise cases
+       missed before the change, and the loss is listed (section 10).
+     - ``make gate GATE_OPTIONS=--magnitude`` (low-16 missed, listed).
+   * - K12
+     - The truncation of the two products in the magnitude-mode s_row can
+       raise the loop gain of S to 1.0074 of 2^-q' (C = 20, lag 3, c near
+       2), against the bound of at most 2^-q' that section 6.2 stated.
+     - low
+     - Text corrected (sections 5.3.4 and 6.2). The loop stays stable.
+     - None (text).
+   * - K13
+     - Section 5.3.4 stated that trunc(e_s, r_S) is at most half the
+       Gauss-Newton step of S. With the bound's own constants it reaches
+       nearly the full step where c times the mantissa of s_row is near 4.
+     - low
+     - Text corrected: below the full step, and below half of it where c
+       times the mantissa is at most 2.
+     - None (text).
 
 2. I/Q corrector
 ================

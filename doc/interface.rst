@@ -359,9 +359,11 @@ C - 18, with the offsets below, limited to 0 to C - 2.
 * The 14-bit builds of two and four lanes take a further 2 from the tracking
   Q_MIN of G and S.
 
-BLOCK_LOG2, UP_RUN, LEAK_SHIFT and the word at 0x1C are the same in every
-build. The resulting step bounds (Q_MIN/Q_MAX/Q_INIT) are listed below. The
-reasons are given in section 9.1 of the design specification.
+BLOCK_LOG2, UP_RUN and LEAK_SHIFT are the same in every build, and so is the
+word at 0x1C except in the acquisition gear of the 16-lane builds, where the
+SHIFT_SPAN of S resets to 0 (0xE000E061 in place of 0xE0E0E061). The
+resulting step bounds (Q_MIN/Q_MAX/Q_INIT) are listed below. The reasons are
+given in section 9.1 of the design specification.
 
 ===========  =======  =======  =======  =======  =====  =====  =====  =====
 Build        ACQ K    ACQ G    ACQ S    ACQ B    TRK K  TRK G  TRK S  TRK B

@@ -142,6 +142,10 @@
 #define CHG_GEAR_WORDS              8u
 #define CHG_GEAR_STEP(field)        (0x04u + 4u * (unsigned)(field))
 
+/* magnitude words after reset; S acquires at SHIFT_MIN at sixteen lanes */
+#define CHG_GEAR_MAG_ACQ_RESET(lanes) ((lanes) == 16u ? 0xE000E061u : 0xE0E0E061u)
+#define CHG_GEAR_MAG_TRK_RESET        0x08000302u
+
 #define CHG_GEAR_BLOCK_LOG2_SHIFT   0
 #define CHG_GEAR_BLOCK_LOG2_MASK    0x0000001Fu
 #define CHG_GEAR_UP_RUN_SHIFT       8
