@@ -238,18 +238,18 @@ static void normal_entries(wide_t cross[3][FIELDS][FIELDS], const int *sense, in
   entry[(lanes - d) % lanes] += sense[field] * cross[2][field][other];
 }
 
-int chg_ref_error(int lanes, int width, int coef_w,
-                  int block_log2, int far_lag, int enabled, int aborted, int clip_count,
-                  const long long *mean, const long long *power,
-                  const long long *pair, const long long *lag,
-                  const long long *alt, const long long *far,
-                  long long near_sum, long long wide_sum,
-                  const int *k_active,
-                  int low_power, int degen_shift, int coh_shift,
-                  int mean_shift, int clip_limit,
-                  int b_det_shift, int b_sens_shift, int s_sens_shift,
-                  int *e_k, int *e_g, int *e_s, int *e_b, int *shift,
-                  long long *metric)
+int chg_ref_error_mode(int lanes, int width, int coef_w,
+                       int block_log2, int far_lag, int enabled, int aborted, int clip_count,
+                       const long long *mean, const long long *power,
+                       const long long *pair, const long long *lag,
+                       const long long *alt, const long long *far,
+                       long long near_sum, long long wide_sum,
+                       const int *k_active,
+                       int low_power, int degen_shift, int coh_shift,
+                       int mean_shift, int clip_limit,
+                       int b_det_shift, int b_sens_shift, int s_sens_shift, int magnitude,
+                       int *e_k, int *e_g, int *e_s, int *e_b, int *shift,
+                       long long *metric)
 {
   int    lane_bits = log2_of(lanes);
   int    err_frac  = coef_w + 4;
@@ -395,11 +395,15 @@ int chg_ref_error(int lanes, int width, int coef_w,
   det  = product(h_g, h_b, err_frac, det_w) - product(h_gb, h_gb, err_frac, det_w);
   s_gain = product(r0, w_s1, err_frac, prod_w);
 
-  /* Bound on the row sum of S with G and B held, one product for two. The
-   * pair term of e_s carries R0, up to twice its normalized unit, so the
-   * bound takes 8 where the plain gradient would take 4. */
-  s_span = magnitude_of(w_s1) + magnitude_of(w_sf);
+  /* Bound on the row sum of S with G and B held. The pair term of e_s
+   * carries R0, up to twice its normalized unit, so the bound takes 8 where
+   * the plain gradient would take 4. Sign mode bounds both terms with one
+   * product. Magnitude mode drops their cross term, which at sixteen lanes
+   * slowed the smooth skew patterns two to four times on tones. */
+  s_span = magnitude_of(w_s1) + (magnitude ? 0 : magnitude_of(w_sf));
   s_row  = 8 * product(s_span, s_span, err_frac, row_w);
+  if (magnitude)
+    s_row += 4 * product(w_sf, w_sf, err_frac, prod_w);
 
   b_freeze = norm.valid &&
              (det < shift_down(product(h_g, p2, err_frac, det_w), b_det_shift) ||
@@ -490,6 +494,26 @@ int chg_ref_error(int lanes, int width, int coef_w,
        | (b_freeze  ? (int)CHG_VERDICT_B_FREEZE   : 0)
        | (s_freeze  ? (int)CHG_VERDICT_S_FREEZE   : 0)
        | (alt_hold  ? (int)CHG_VERDICT_B_ALT_HOLD : 0);
+}
+
+int chg_ref_error(int lanes, int width, int coef_w,
+                  int block_log2, int far_lag, int enabled, int aborted, int clip_count,
+                  const long long *mean, const long long *power,
+                  const long long *pair, const long long *lag,
+                  const long long *alt, const long long *far,
+                  long long near_sum, long long wide_sum,
+                  const int *k_active,
+                  int low_power, int degen_shift, int coh_shift,
+                  int mean_shift, int clip_limit,
+                  int b_det_shift, int b_sens_shift, int s_sens_shift,
+                  int *e_k, int *e_g, int *e_s, int *e_b, int *shift,
+                  long long *metric)
+{
+  return chg_ref_error_mode(lanes, width, coef_w, block_log2, far_lag, enabled, aborted,
+                            clip_count, mean, power, pair, lag, alt, far, near_sum, wide_sum,
+                            k_active, low_power, degen_shift, coh_shift, mean_shift, clip_limit,
+                            b_det_shift, b_sens_shift, s_sens_shift, 0,
+                            e_k, e_g, e_s, e_b, shift, metric);
 }
 
 /* ============================================================================
@@ -850,6 +874,12 @@ static void gear_reset(struct chg_model *m, struct gear *gear, int tracking)
     gear->shift_min[field]  = (unsigned)(tracking ? mag_trk_reset : mag_acq_reset)[field][0];
     gear->shift_span[field] = (unsigned)(tracking ? mag_trk_reset : mag_acq_reset)[field][1];
   }
+
+  /* At 16 lanes S acquires at SHIFT_MIN. A raised shift after a sign change
+   * there held the smooth skew patterns back on tones. */
+  if (!tracking && m->lanes == 16)
+    gear->shift_span[CHG_FIELD_S] = 0u;
+
   gear->good_bound   = (unsigned)m->lanes << (m->coef_w + 1);
   gear->revert_bound = (unsigned)m->lanes << (m->coef_w + 2);
 }
@@ -1343,17 +1373,17 @@ static void decide(struct chg_model *m, unsigned *causes)
   for (lane = 0; lane < m->lanes; lane++)
     k_active[lane] = m->active[lane][CHG_FIELD_K];
 
-  verdict = chg_ref_error(m->lanes, m->width, m->coef_w,
-                          (int)m->snap_log2, m->snap_far_lag, m->snap_enabled,
-                          m->snap.aborted, (int)m->snap.clip_count,
-                          m->snap.mean, m->snap.power, m->snap.pair,
-                          m->snap.lag, m->snap.alt, m->snap.far,
-                          m->snap.near_sum, m->snap.wide_sum, k_active,
-                          m->low_power, (int)m->degen_shift, (int)m->coh_shift,
-                          (int)m->mean_shift, (int)m->clip_limit,
-                          (int)m->b_det_shift, (int)m->b_sens_shift,
-                          (int)m->s_sens_shift,
-                          e_k, e_g, e_s, e_b, shift, &metric);
+  verdict = chg_ref_error_mode(m->lanes, m->width, m->coef_w,
+                               (int)m->snap_log2, m->snap_far_lag, m->snap_enabled,
+                               m->snap.aborted, (int)m->snap.clip_count,
+                               m->snap.mean, m->snap.power, m->snap.pair,
+                               m->snap.lag, m->snap.alt, m->snap.far,
+                               m->snap.near_sum, m->snap.wide_sum, k_active,
+                               m->low_power, (int)m->degen_shift, (int)m->coh_shift,
+                               (int)m->mean_shift, (int)m->clip_limit,
+                               (int)m->b_det_shift, (int)m->b_sens_shift,
+                               (int)m->s_sens_shift, m->magnitude,
+                               e_k, e_g, e_s, e_b, shift, &metric);
   qualified = (verdict & CHG_VERDICT_QUALIFIED) != 0;
   b_freeze  = (verdict & CHG_VERDICT_B_FREEZE) != 0;
   memcpy(m->last_error[CHG_FIELD_K], e_k, sizeof e_k);

@@ -49,8 +49,23 @@ int chg_ref_lane_fir(int width, int coef_w, int x_prev, int x, int x_next,
  * hold; good, revert and valid left clear) and fills the per-lane errors
  * (e_k, e_g and the gradients of S and B), the step shift of each field (0
  * for K, fixed for G, from the row bounds for S and B) and the guard
- * metric. far_lag is d of the snapshot and k_active holds K of the active
- * bank per lane. */
+ * metric. far_lag is d of the snapshot, k_active holds K of the active bank
+ * per lane and magnitude is the MAGNITUDE setting, which selects the row
+ * bound of S. */
+int chg_ref_error_mode(int lanes, int width, int coef_w,
+                       int block_log2, int far_lag, int enabled, int aborted, int clip_count,
+                       const long long *mean, const long long *power,
+                       const long long *pair, const long long *lag,
+                       const long long *alt, const long long *far,
+                       long long near_sum, long long wide_sum,
+                       const int *k_active,
+                       int low_power, int degen_shift, int coh_shift,
+                       int mean_shift, int clip_limit,
+                       int b_det_shift, int b_sens_shift, int s_sens_shift, int magnitude,
+                       int *e_k, int *e_g, int *e_s, int *e_b, int *shift,
+                       long long *metric);
+
+/* The same in sign mode. */
 int chg_ref_error(int lanes, int width, int coef_w,
                   int block_log2, int far_lag, int enabled, int aborted, int clip_count,
                   const long long *mean, const long long *power,

@@ -361,6 +361,55 @@ static void test_far_term(struct bench *b)
   }
 }
 
+/* Magnitude-mode row bound of S. The far-term setup above with w_1(S) = 1
+ * and w_d(S) = x: magnitude mode bounds S by 8 + 4 x^2 where sign mode takes
+ * 8 (1 + x)^2, so at sixteen lanes its shift is one or two lower. Eight
+ * lanes weight the far term by zero and keep 8 in both modes. The errors
+ * are the same in both modes. */
+static void test_mag_row_bound(struct bench *b)
+{
+  static const struct {
+    int lanes, near_quarters, sign_shift, mag_shift;
+  } cases[] = {
+    { 16, 2, 8, 7 },            /* 18 against 9 */
+    { 16, 4, 9, 7 },            /* 32 against 12 */
+    { 16, 8, 10, 8 },           /* 72 against 24 */
+    {  8, 2, 7, 7 },            /* 8 in both modes */
+  };
+  long long zero[16] = { 0 }, power[16], far[16] = { 0 };
+  int       k_active[16] = { 0 };
+  int       e_k[16], e_g[16], e_s[16], e_b[16], shift[4];
+  int       sign_s[16];
+  long long metric;
+  size_t    index;
+  int       lanes, lane, mode, same;
+
+  for (index = 0; index < sizeof cases / sizeof cases[0]; index++) {
+    lanes = cases[index].lanes;
+    for (lane = 0; lane < lanes; lane++)
+      power[lane] = 4194304;
+    far[0] = 300;
+    far[1] = -300;
+    for (mode = 0; mode < 2; mode++) {
+      chg_ref_error_mode(lanes, 12, 18, 8, 2, 1, 0, 0, zero, power, zero, zero, zero, far,
+                         (long long)lanes * cases[index].near_quarters * 1048576, 0, k_active,
+                         4, 6, 4, 2, 16, 10, 4, 10, mode,
+                         e_k, e_g, e_s, e_b, shift, &metric);
+      CHECK(b, shift[CHG_FIELD_S] == (mode ? cases[index].mag_shift : cases[index].sign_shift),
+            "%d lanes, w_d(S) %d/4, mode %d: S shift %d", lanes, cases[index].near_quarters,
+            mode, shift[CHG_FIELD_S]);
+      if (mode == 0) {
+        memcpy(sign_s, e_s, sizeof sign_s);
+      } else {
+        same = 1;
+        for (lane = 0; lane < lanes; lane++)
+          same &= e_s[lane] == sign_s[lane];
+        CHECK(b, same, "%d lanes: e_s differs between the modes", lanes);
+      }
+    }
+  }
+}
+
 /* DC of 100 LSB on eight lanes with white noise of power 50 or 400 per
  * sample, n = 8, DEGEN_SHIFT 12. Neither lag test trips, and the lane means
  * freeze the block only while the noise lies more than 18 dB below the DC. */
@@ -816,8 +865,8 @@ static void test_gear_mag_reset(struct bench *b)
     bench_open(b, builds[index][0], builds[index][1], builds[index][2]);
     acq = reg_read(b, CHG_GEAR_ACQ + CHG_GEAR_MAG);
     trk = reg_read(b, CHG_GEAR_TRK + CHG_GEAR_MAG);
-    CHECK(b, acq == 0xE0E0E061u && trk == 0x08000302u, "C%d GEAR MAG 0x%X 0x%X",
-          builds[index][2], acq, trk);
+    CHECK(b, acq == (builds[index][0] == 16 ? 0xE000E061u : 0xE0E0E061u)
+             && trk == 0x08000302u, "C%d GEAR MAG 0x%X 0x%X", builds[index][2], acq, trk);
     reg_write(b, CHG_GEAR_TRK + CHG_GEAR_MAG, 0xFFFFFFFFu);
     trk = reg_read(b, CHG_GEAR_TRK + CHG_GEAR_MAG);
     CHECK(b, trk == 0xFFFFFFFFu, "GEAR MAG written 0x%X", trk);
@@ -1224,6 +1273,7 @@ int main(void)
   test_error_no_power(&bench);
   test_error_formulas(&bench);
   test_far_term(&bench);
+  test_mag_row_bound(&bench);
   test_dc_freeze(&bench);
   test_coherent_spread(&bench);
   test_weakest_tones(&bench);
