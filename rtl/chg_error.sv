@@ -15,6 +15,7 @@ module chg_error #(
     input  logic               snap_valid,
     input  bank_t              active,
     input  chg_pkg::qual_cfg_t qual,
+    input  logic               magnitude,
     output verdict_t           verdict,
     output err_t               err,
     output logic               busy,        // SEQ_LEN cycles after snap_valid
@@ -355,6 +356,7 @@ module chg_error #(
       .s_sens_shift(qual_q.s_sens_shift),
       .lag_three   (lag_three),
       .p_positive  (p_positive_q),
+      .magnitude   (magnitude),
       .load        (at_normed),
       .r0_in       (result_g),
       .r1_in       (result_s),

@@ -13,6 +13,7 @@ module chg_error_figures #(
     input  logic        [     chg_pkg::SHIFT_W-1:0] s_sens_shift,
     input  logic                                    lag_three,
     input  logic                                    p_positive,
+    input  logic                                    magnitude,
     // normalized correlations, taken at load
     input  logic                                    load,
     input  logic signed [  chg_pkg::err_w(CFG)-1:0] r0_in,
@@ -59,8 +60,9 @@ module chg_error_figures #(
 
   localparam int R_SHIFT_G = 5;
 
-  // the S row bound is 8 a_S^2
+  // the S row bound is 8 a_S^2, plus 4 c_f(S, S) in magnitude mode
   localparam int S_ROW_SCALE = 3;
+  localparam int S_FAR_SCALE = 2;
 
   // ==========================================================================
   // Schedule (phase 0 is the cycle after load)
@@ -83,11 +85,12 @@ module chg_error_figures #(
   localparam int S_GAIN = 13;
   localparam int WEIGHT_PRODUCTS = 14;
   localparam int S_ROW = 14;
-  localparam int FIRST_PRODUCTS = 15;
-  localparam int DET_GB = 15;
-  localparam int DET_CROSS = 16;
-  localparam int DET_FLOOR = 17;
-  localparam int PRODUCTS = 18;
+  localparam int S_FAR = 15;
+  localparam int FIRST_PRODUCTS = 16;
+  localparam int DET_GB = 16;
+  localparam int DET_CROSS = 17;
+  localparam int DET_FLOOR = 18;
+  localparam int PRODUCTS = 19;
   localparam int TAG_W = $clog2(PRODUCTS);
 
   // A product issued at phase p is in its slot from phase p + ISSUE_TO_SLOT.
@@ -101,7 +104,7 @@ module chg_error_figures #(
   localparam int ROW_PHASE = FIRST_ISSUE + FAR_SB + ISSUE_TO_SLOT;
   localparam int GAIN_PHASE = FIRST_ISSUE + S_GAIN + ISSUE_TO_SLOT;
   localparam int SPAN_PHASE = WEIGHT_PHASE + 1;
-  localparam int S_ROW_PHASE = FIRST_ISSUE + S_ROW + ISSUE_TO_SLOT;
+  localparam int S_ROW_PHASE = FIRST_ISSUE + S_FAR + ISSUE_TO_SLOT;
   localparam int DET_PHASE = DET_ISSUE + (DET_FLOOR - DET_GB) + ISSUE_TO_SLOT;
   localparam int LAST_PHASE = DET_PHASE + 1;
   localparam int PHASE_W = $clog2(LAST_PHASE + 2);
@@ -202,14 +205,18 @@ module chg_error_figures #(
 
   assign w_sf = FAR_SKEW ? w_sd_q : '0;
 
-  // a_S = |w_s1| + |w_sf|, for the S row bound
+  // a_S = |w_s1| + |w_sf| in sign mode and |w_s1| in magnitude mode, for
+  // the S row bound
   typedef logic [WW-1:0] span_t;
 
   span_t s_span_q;
+  span_t s_far_size;
+
+  assign s_far_size = magnitude ? '0 : span_t'(w_sf[WW-1] ? -w_sf : w_sf);
 
   always_ff @(posedge clk) begin
     if (at_phase(SPAN_PHASE)) begin
-      s_span_q <= span_t'(w_s1_q[WW-1] ? -w_s1_q : w_s1_q) + span_t'(w_sf[WW-1] ? -w_sf : w_sf);
+      s_span_q <= span_t'(w_s1_q[WW-1] ? -w_s1_q : w_s1_q) + s_far_size;
     end
   end
 
@@ -315,6 +322,10 @@ module chg_error_figures #(
       TAG_W'(S_ROW): begin
         issue_a = FACTOR_W'(s_span_q);
         issue_b = FACTOR_W'(s_span_q);
+      end
+      TAG_W'(S_FAR): begin
+        issue_a = FACTOR_W'(w_sf);
+        issue_b = FACTOR_W'(w_sf);
       end
       TAG_W'(DET_GB): begin
         issue_a = h_g_q;
@@ -507,7 +518,7 @@ module chg_error_figures #(
     end
   end
 
-  function automatic row_t magnitude(logic signed [H_W-1:0] value);
+  function automatic row_t absolute(logic signed [H_W-1:0] value);
     return HW'(value[H_W-1] ? -value : value);
   endfunction
 
@@ -532,7 +543,7 @@ module chg_error_figures #(
   always_ff @(posedge clk) begin
     if (at_phase(ROW_PHASE)) begin
       for (int index = 0; index < ROW_TERMS; index++) begin
-        row_abs_q[index] <= magnitude(row_in[index]);
+        row_abs_q[index] <= absolute(row_in[index]);
       end
     end
     if (at_phase(ROW_PHASE + 1)) begin
@@ -609,12 +620,15 @@ module chg_error_figures #(
   localparam int ROW_POS_W = $clog2(HW);
 
   row_t                 s_row;
+  row_t                 s_far_row;
   logic                 s_row_found;
   logic [ROW_POS_W-1:0] s_row_position;
   logic                 row_found;
   logic [ROW_POS_W-1:0] row_position;
 
-  assign s_row = HW'(det_slot_q[S_ROW-WEIGHT_PRODUCTS]) << S_ROW_SCALE;
+  // c_f(S, S) never reaches the PW limit, so its DW slot holds prod() exactly
+  assign s_far_row = magnitude ? HW'(det_slot_q[S_FAR-WEIGHT_PRODUCTS]) << S_FAR_SCALE : '0;
+  assign s_row = (HW'(det_slot_q[S_ROW-WEIGHT_PRODUCTS]) << S_ROW_SCALE) + s_far_row;
 
   chg_lead_one #(
       .WIDTH(HW)
@@ -738,23 +752,39 @@ module chg_error_figures #(
       && det_slot_q[S_ROW-WEIGHT_PRODUCTS] < (DW'(1) <<< (HW - S_ROW_SCALE)))
   else $error("chg_error_figures: S row bound out of its width");
 
-  // a_S from the weights sent to pass 2, whose far weight is zero below
-  // sixteen lanes
-  localparam int SPAN_CHECK_W = 2 * WW + 1;
+  // a_S and c_f(S, S) from the weights sent to pass 2, whose far weight is
+  // zero below sixteen lanes
+  localparam int SPAN_CHECK_W = 2 * WW + 4;
 
   function automatic logic [SPAN_CHECK_W-1:0] size_of(weight_t value);
     return value[WW-1] ? -SPAN_CHECK_W'(value) : SPAN_CHECK_W'(value);
   endfunction
 
   logic [SPAN_CHECK_W-1:0] span_check;
+  logic [SPAN_CHECK_W-1:0] far_check;
+  logic [SPAN_CHECK_W-1:0] row_check;
 
-  assign span_check = size_of(w_s1) + size_of(w_sf);
+  assign span_check = size_of(w_s1) + (magnitude ? '0 : size_of(w_sf));
+  assign far_check = (size_of(w_sf) * size_of(w_sf)) >> EF;
+  assign row_check  = (((span_check * span_check) >> EF) << S_ROW_SCALE)
+      + (magnitude ? far_check << S_FAR_SCALE : '0);
 
   a_s_row_value :
   assert property (@(posedge clk) disable iff (check_off) check_s_row
       |-> SPAN_CHECK_W'(det_slot_q[S_ROW-WEIGHT_PRODUCTS]) == (span_check * span_check) >> EF
       && (FAR_SKEW || w_sf == '0))
   else $error("chg_error_figures: S row bound differs from a_S squared");
+
+  a_s_far_value :
+  assert property (@(posedge clk) disable iff (check_off) check_s_row
+      |-> SPAN_CHECK_W'(det_slot_q[S_FAR-WEIGHT_PRODUCTS]) == far_check
+      && far_check <= SPAN_CHECK_W'(PW_LIMIT))
+  else $error("chg_error_figures: c_f(S, S) differs from w_f(S) squared or passed the PW limit");
+
+  a_s_row_sum :
+  assert property (@(posedge clk) disable iff (check_off) check_s_row
+      |-> SPAN_CHECK_W'(s_row) == row_check)
+  else $error("chg_error_figures: S row bound lost bits in its sum");
 
   // the net B weights against the specification's form in wide arithmetic
   localparam int NET_CHECK_W = DW + 4;

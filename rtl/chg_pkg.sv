@@ -255,7 +255,7 @@ package chg_pkg;
 
   // Magnitude-mode shift bounds (shift_min, shift_span) for K, G, S and B.
   // The error and the coefficient scale alike with the build, so one set
-  // serves every build.
+  // serves every build but the acquisition span of S at sixteen lanes.
   localparam int MAG_ACQ_RESET[NUM_FIELDS][2] = '{'{1, 3}, '{0, 7}, '{0, 7}, '{0, 7}};
   localparam int MAG_TRK_RESET[NUM_FIELDS][2] = '{'{2, 0}, '{3, 0}, '{0, 0}, '{8, 0}};
 
@@ -317,6 +317,13 @@ package chg_pkg;
       gear.mag[field].shift_min  = Q_W'(tracking ? MAG_TRK_RESET[field][0] : MAG_ACQ_RESET[field][0]);
       gear.mag[field].shift_span = SPAN_W'(tracking ? MAG_TRK_RESET[field][1] : MAG_ACQ_RESET[field][1]);
     end
+
+    // At sixteen lanes S acquires at SHIFT_MIN, because a shift raised at a
+    // sign change there held the smooth skew patterns back on tones.
+    if (!tracking && cfg.lanes == 16) begin
+      gear.mag[FIELD_S].shift_span = '0;
+    end
+
     gear.good_bound   = BOUND_W'(cfg.lanes) << (err_frac(cfg) - 3);
     gear.revert_bound = BOUND_W'(cfg.lanes) << (err_frac(cfg) - 2);
     return gear;

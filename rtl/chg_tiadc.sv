@@ -206,6 +206,7 @@ module chg_tiadc #(
       .snap_valid(snap_valid),
       .active    (active),
       .qual      (ctrl.qual),
+      .magnitude (ctrl.magnitude),
       .verdict   (verdict),
       .err       (err),
       .busy      (seq_busy),
