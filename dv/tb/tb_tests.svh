@@ -873,7 +873,7 @@
     add_image(image, ADDR_GEAR_ACQ + 12'h18, revert_bound);
     add_image(image, ADDR_GEAR_TRK + 12'h14, good_bound);
     add_image(image, ADDR_GEAR_TRK + 12'h18, revert_bound);
-    add_image(image, ADDR_GEAR_ACQ + 12'h1c, 32'he0e0_e061);
+    add_image(image, ADDR_GEAR_ACQ + 12'h1c, L == 16 ? 32'he000_e061 : 32'he0e0_e061);
     add_image(image, ADDR_GEAR_TRK + 12'h1c, 32'h0800_0302);
     for (int i = 0; i < NUM_COUNTERS; i++) add_image(image, ADDR_COUNTERS + 12'(4 * i), 32'h0);
     for (int f = 0; f < NUM_FIELDS; f++) begin

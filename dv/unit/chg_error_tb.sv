@@ -10,7 +10,7 @@ module chg_error_tb #(
 
 `include "chg_types.svh"
 
-  import "DPI-C" function int chg_ref_error(
+  import "DPI-C" function int chg_ref_error_mode(
     input  int     lanes,
     input  int     width,
     input  int     coef_w,
@@ -36,6 +36,7 @@ module chg_error_tb #(
     input  int     b_det_shift,
     input  int     b_sens_shift,
     input  int     s_sens_shift,
+    input  int     magnitude,
     output int     e_k[16],
     output int     e_g[16],
     output int     e_s[16],
@@ -87,6 +88,7 @@ module chg_error_tb #(
   logic         snap_valid;
   chg_bank_t    active;
   qual_cfg_t    qual;
+  logic         magnitude;
   chg_verdict_t verdict;
   chg_err_t     err;
   logic         busy;
@@ -107,6 +109,7 @@ module chg_error_tb #(
     .snap_valid (snap_valid),
     .active     (active),
     .qual       (qual),
+    .magnitude  (magnitude),
     .verdict    (verdict),
     .err        (err),
     .busy       (busy),
@@ -155,6 +158,8 @@ module chg_error_tb #(
   int     skew_saturated_seen;
   int     s_shift_min;
   int     s_shift_max;
+  int     mode_seen[2];
+  int     s_row_moved;
   int     reason_seen[NUM_REASONS];
   int     power_log2_min;
   int     power_log2_max;
@@ -424,7 +429,8 @@ module chg_error_tb #(
 
   // The first snapshots are the extremes, the rest are drawn at random.
   function automatic void prepare(input int index, output chg_snap_t next_snap,
-                                  output chg_bank_t next_active, output qual_cfg_t next_qual);
+                                  output chg_bank_t next_active, output qual_cfg_t next_qual,
+                                  output logic next_magnitude);
     kind_t kind        = $urandom_range(1) == 0 ? KIND_NOISE : kind_t'($urandom_range(KIND_COUNT - 1));
     int    n           = $urandom_range(BLOCK_LOG2_MIN, BLOCK_LOG2_MAX);
     int    pattern     = $urandom_range(3);
@@ -502,7 +508,8 @@ module chg_error_tb #(
         samples[1 << period_log2][m] = samples[0][m];
     make_sums(n, period_log2, d);
 
-    next_qual  = directed ? qual_reset(CFG) : random_qual();
+    next_qual      = directed ? qual_reset(CFG) : random_qual();
+    next_magnitude = 1'($urandom);
 
     // The reset S threshold freezes S only on inputs so slow that the
     // degenerate test freezes the block as well, so the low band of case 12
@@ -553,16 +560,37 @@ module chg_error_tb #(
     next_snap.info.enabled    = enabled[0];
     next_snap.info.block_log2 = SHIFT_W'(n);
 
-    expect_verdict = chg_ref_error(L, W, C, n, d, enabled, aborted, clip_count,
-                                   mean_sum, power_sum, pair_sum, lag_sum, alt_sum, far_sum,
-                                   near_total, wide_total, k_active,
-                                   int'(next_qual.low_power), int'(next_qual.degen_shift),
-                                   int'(next_qual.coh_shift), int'(next_qual.mean_shift),
-                                   int'(next_qual.clip_limit),
-                                   int'(next_qual.b_det_shift), int'(next_qual.b_sens_shift),
-                                   int'(next_qual.s_sens_shift),
-                                   expect_e_k, expect_e_g, expect_e_s, expect_e_b, expect_shift,
-                                   expect_metric);
+    expect_verdict = chg_ref_error_mode(L, W, C, n, d, enabled, aborted, clip_count,
+                                        mean_sum, power_sum, pair_sum, lag_sum, alt_sum, far_sum,
+                                        near_total, wide_total, k_active,
+                                        int'(next_qual.low_power), int'(next_qual.degen_shift),
+                                        int'(next_qual.coh_shift), int'(next_qual.mean_shift),
+                                        int'(next_qual.clip_limit),
+                                        int'(next_qual.b_det_shift), int'(next_qual.b_sens_shift),
+                                        int'(next_qual.s_sens_shift), int'(next_magnitude),
+                                        expect_e_k, expect_e_g, expect_e_s, expect_e_b, expect_shift,
+                                        expect_metric);
+
+    // the same block in the other mode, to count blocks where the mode
+    // moves r_S
+    begin
+      int     other_e_k[16], other_e_g[16], other_e_s[16], other_e_b[16];
+      int     other_shift[4];
+      longint other_metric;
+      void'(chg_ref_error_mode(L, W, C, n, d, enabled, aborted, clip_count,
+                               mean_sum, power_sum, pair_sum, lag_sum, alt_sum, far_sum,
+                               near_total, wide_total, k_active,
+                               int'(next_qual.low_power), int'(next_qual.degen_shift),
+                               int'(next_qual.coh_shift), int'(next_qual.mean_shift),
+                               int'(next_qual.clip_limit),
+                               int'(next_qual.b_det_shift), int'(next_qual.b_sens_shift),
+                               int'(next_qual.s_sens_shift), int'(!next_magnitude),
+                               other_e_k, other_e_g, other_e_s, other_e_b, other_shift,
+                               other_metric));
+      if (other_shift[FIELD_S] != expect_shift[FIELD_S])
+        s_row_moved++;
+    end
+    mode_seen[next_magnitude]++;
     if (index == 12)
       compare("S frozen in a qualified low band", expect_verdict[6] && expect_verdict[8], 1);
     if (spread_case && !short_case && index % 2 == 0)
@@ -631,6 +659,7 @@ module chg_error_tb #(
     chg_snap_t next_snap;
     chg_bank_t next_active;
     qual_cfg_t next_qual;
+    logic      next_magnitude;
     string     coverage;
 
     if (!$value$plusargs("seed_name=%s", seed_name))
@@ -648,12 +677,13 @@ module chg_error_tb #(
     snap_valid = 1'b0;
     active     = '0;
     qual       = qual_reset(CFG);
+    magnitude  = 1'b0;
     repeat (3) tick();
     rst_n = 1'b1;
     repeat (2) tick();
 
     for (int index = 0; index < SNAPSHOTS; index++) begin
-      prepare(index, next_snap, next_active, next_qual);
+      prepare(index, next_snap, next_active, next_qual, next_magnitude);
       tally(int'(next_snap.info.block_log2), int'(next_snap.far_lag));
       if (index >= 11 && index <= 16) begin
         directed_seen[0][expect_verdict[7]]++;
@@ -662,8 +692,9 @@ module chg_error_tb #(
       end
 
       // settings change ahead of the snapshot
-      active = next_active;
-      qual   = next_qual;
+      active    = next_active;
+      qual      = next_qual;
+      magnitude = next_magnitude;
       repeat ($urandom_range(1, 8)) tick();
 
       snap          = next_snap;
@@ -703,6 +734,8 @@ module chg_error_tb #(
              skew_saturated_seen, s_shift_min, s_shift_max);
     $display("schedule: verdict at +%0d, errors from +%0d to +%0d after snap_valid",
              verdict_offset, beat_first, beat_last);
+    $display("coverage: sign/magnitude %0d/%0d, mode moves r_S %0d", mode_seen[0], mode_seen[1],
+             s_row_moved);
 
     if (compared == 0 || sequences == 0)
       $display("FAIL chg_error_tb seed %s: nothing compared", seed_name);
@@ -719,6 +752,12 @@ module chg_error_tb #(
                seed_name);
     else if (skew_seen == 0 || s_shift_min == s_shift_max)
       $display("FAIL chg_error_tb seed %s: e_s stayed zero or r_S kept one value", seed_name);
+    else if (mode_seen[0] == 0 || mode_seen[1] == 0)
+      $display("FAIL chg_error_tb seed %s: one mode only over %0d sequences", seed_name, sequences);
+    else if (L == 16 && s_row_moved == 0)
+      $display("FAIL chg_error_tb seed %s: the mode never moved r_S", seed_name);
+    else if (L != 16 && s_row_moved != 0)
+      $display("FAIL chg_error_tb seed %s: the mode moved r_S below sixteen lanes", seed_name);
     else if (L > 2 && (lag_seen[0] == 0 || lag_seen[1] == 0))
       $display("FAIL chg_error_tb seed %s: one far lag only over %0d sequences", seed_name, sequences);
     else if (mismatches != 0)
