@@ -509,7 +509,9 @@ module chg_error_tb #(
     make_sums(n, period_log2, d);
 
     next_qual      = directed ? qual_reset(CFG) : random_qual();
-    next_magnitude = 1'($urandom);
+    // The mode is hashed from the index, not drawn, so that the snapshots keep
+    // the random stream that their directed cases were built on.
+    next_magnitude = 1'($countones(32'(index) * 32'h9e37_79b9) % 2);
 
     // The reset S threshold freezes S only on inputs so slow that the
     // degenerate test freezes the block as well, so the low band of case 12
