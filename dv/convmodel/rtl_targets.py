@@ -47,12 +47,14 @@ CASES = (("a", "band-8", "noise 0.02-0.08"),
          ("m", "tone-8", "tone, magnitude"),
          ("n", "band-8", "noise 0.02-0.08, magnitude"),
          ("o", "tone-2", "b2w14c20 tone, magnitude"),
-         ("p", "band-2", "b2w14c20 noise, magnitude"))
+         ("p", "band-2", "b2w14c20 noise, magnitude"),
+         ("q", "tone-16", "b16w14c20 tone, magnitude"),
+         ("r", "tonehigh-16", "b16w14c20 high tone, magnitude"))
 REDUCTION_CASE = "a"
 
 # Magnitude-mode cases pass +magnitude=1 and count only when the measure
 # test confirms the mode in its log.
-MAGNITUDE_CASES = ("m", "n", "o", "p")
+MAGNITUDE_CASES = ("m", "n", "o", "p", "q", "r")
 MAGNITUDE_LINE = "measure: magnitude mode"
 
 # The measure test counts the good blocks decided in the last quarter of the
@@ -68,6 +70,15 @@ LOCAL_SPECS = {"bandwidth-8": {"name": "bandwidth-8", "build": "default",
                                "signal": "noise:0:0.45@-16", "only": "bandwidth"}}
 CASE_WORDS = {"k": 1 << 23}
 STEADY_FROM = {"k": 3 << 21}
+
+# The sixteen-lane tones run exactly as long as in the gate, so both measure
+# the same case. No window lies past the settling target there, so the
+# steady level is taken from the last quarter, as the gate takes it.
+GATE_WORDS = {"q": 1 << 21, "r": 1 << 21}
+STEADY_FROM.update({"q": 3 << 19, "r": 3 << 19})
+
+# Setting TARGET_CASES (labels, comma-separated) runs only those cases.
+CASES_VARIABLE = "TARGET_CASES"
 
 
 def gate_spec(name):
@@ -144,7 +155,7 @@ def run_case(label, name, title, args):
     if spec.get("only") == "bandwidth":
         for values in (case.mismatch.gain, case.mismatch.offset, case.mismatch.skew):
             values[:] = 0.0
-    words = max(args.words, CASE_WORDS.get(label, 0))
+    words = GATE_WORDS.get(label, max(args.words, CASE_WORDS.get(label, 0)))
     magnitude = label in MAGNITUDE_CASES
     stem = f"{name}-magnitude" if magnitude else name
     lane_file = os.path.abspath(os.path.join(args.build_dir, f"{stem}.txt"))
@@ -297,7 +308,8 @@ def main():
                         help="words per run, past the settling target to give the steady level")
     parser.add_argument("--jobs", type=int, default=3)
     parser.add_argument("--timeout", type=int, default=900, help="seconds per simulation")
-    parser.add_argument("--only", default="", help="comma-separated case labels")
+    parser.add_argument("--only", default=os.environ.get(CASES_VARIABLE, ""),
+                        help=f"comma-separated case labels (default ${CASES_VARIABLE})")
     parser.add_argument("--make-target", default="targets")
     parser.add_argument("--json")
     args = parser.parse_args()
@@ -306,7 +318,11 @@ def main():
         parser.error(f"--words must be a multiple of {WINDOW_WORDS} and at least "
                      f"{SETTLE_WORDS + 4 * WINDOW_WORDS}")
     os.makedirs(args.build_dir, exist_ok=True)
-    chosen = [c for c in CASES if not args.only or c[0] in args.only.split(",")]
+    labels = [label.strip() for label in args.only.split(",") if label.strip()]
+    unknown = sorted(set(labels) - {c[0] for c in CASES})
+    if unknown:
+        parser.error(f"no case {', '.join(unknown)}")
+    chosen = [c for c in CASES if not labels or c[0] in labels]
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=min(args.jobs, 4)) as pool:
         results = list(pool.map(lambda c: run_case(*c, args), chosen))

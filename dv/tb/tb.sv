@@ -1131,6 +1131,7 @@ module tb #(
 `include "tb_calibration_tests.svh"
 `include "tb_bandwidth_tests.svh"
 `include "tb_guard_tests.svh"
+`include "tb_magnitude_tests.svh"
 
   // ==========================================================================
   // Run
