@@ -1417,11 +1417,12 @@ output, would remove the staircase.
 The customer's targets are measured on the RTL by replaying cases of the
 gate through the top-level testbench from reset (``make targets``), 3 x 2^20
 words each (2^23 for the bandwidth case), with the C model checking every
-output word. The spur after adaptation is measured on the last 2^16 words.
-Settling is measured on consecutive windows of 2^16 words: a case has
-settled at the end of the first window after which every window stays
-within 1 dB of its steady level, the median of the windows past 2^21 words
-(the last quarter for the bandwidth case). The spur of a tone keeps falling
+output word. The sixteen-lane tones in magnitude mode (cases q and r) run
+2^21 words, as on the gate. The spur after adaptation is measured on the
+last 2^16 words. Settling is measured on consecutive windows of 2^16 words:
+a case has settled at the end of the first window after which every window
+stays within 1 dB of its steady level, the median of the windows past 2^21
+words (the last quarter for the bandwidth case and for cases q and r). The spur of a tone keeps falling
 below the optimum, so its steady level is not defined by the run, and a
 tone has settled once every window stays within 1 dB of the higher of the
 optimum and that median. The targets apply to the default build, and the
@@ -1454,9 +1455,11 @@ m      default    tone at -1 dBFS                mag.   -38.84 / -121.86 / -89.8
 n      default    noise 0.02-0.08                mag.   -25.14 / -56.78 / -57.42      +0.64    31.64      1.250    12 of 12  met
 o      b2w14c20   tone at -1 dBFS                mag.   -42.29 / -135.92 / -103.90    -32.02   -          0.438    12 of 12  met
 p      b2w14c20   noise 0.02-0.08                mag.   -27.76 / -75.59 / -76.19      +0.60    47.82      0.375    12 of 12  met
+q      b16w14c20  tone at -1 dBFS                mag.   -40.46 / -128.95 / -109.25    -19.70   -          1.000    8 of 8    met
+r      b16w14c20  high tone at -1 dBFS           mag.   -34.72 / -128.49 / -109.00    -19.50   -          1.188    8 of 8    met
 =====  =========  =============================  =====  ============================  =======  =========  =======  ========  ================
 
-Of the 55 figures, 5 miss their targets: the residual of cases g, k and l,
+Of the 61 figures, 5 miss their targets: the residual of cases g, k and l,
 the reduction of case i and the settling of case k. Every magnitude-mode
 case meets the targets. The good column counts the good blocks among the
 qualified blocks of the last quarter, and a case meets it only when every

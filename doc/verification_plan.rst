@@ -77,18 +77,18 @@ lint             ``make lint``            yes  Verilator -Wall and slang, six bu
 model self-test  ``make model-test``      yes  ``test_model.c``
 unit tests       ``make unit-test``       yes  ``unit.list``, seven runs of two benches on
                                                four builds
-top tests        ``make top-test``        yes  ``regress.list``, 216 runs on six builds,
-                                               190 pass and 26 known failures
+top tests        ``make top-test``        yes  ``regress.list``, 218 runs on six builds,
+                                               192 pass and 26 known failures
 Verilator tests  ``make verilator-test``  yes  ``verilator.list``, 15 top and 4 unit runs
 elaboration      ``make elab``            yes  synthesis elaboration check, six builds
 mutants          ``make mutants``         yes  53 rows, 48 killed, four proved
                                                equivalent, one waived
-formal           ``make formal``          yes  three proofs, seven tasks (section 5)
+formal           ``make formal``          yes  four proofs, nine tasks (section 5)
 algorithm gate   ``make gate``            no   results in design specification section 9.2
 misadjustment    ``make misadjust``       no   results in design specification section 9.1
 RTL targets      ``make targets``         no   design specification section 9.3, and the
                                                bandwidth case below
-long tests       ``make long-test``       no   ``long.list``, 234 top runs
+long tests       ``make long-test``       no   ``long.list``, 236 top runs
 synthesis        ``make synth``           no   default build and b16w14c20
 coverage         ``make coverage``        yes  97.42% of lines, 97.20% of branches, 50 of
                                                50 cover points hit
@@ -110,7 +110,9 @@ also names eight runs of ``long.list``, four of ``bandwidth`` and two each
 of ``g3_switch`` and ``outlier``, for the same reasons. The
 ``tracking_long`` runs of ``regress.list`` pass on every build. On the final
 design ``make long-test`` passed 226 of the 234 runs of ``long.list``, the
-eight listed runs failing, and its two runs of 2^25 words in tracking held
+eight listed runs failing, the two ``sixteen_mag_tone`` runs added with the
+magnitude-mode S bound were run alone from the same list and pass, and its
+two runs of 2^25 words in tracking held
 the all-lane mean of every field within 0.5 LSB in sign and magnitude mode.
 
 The table holds 53 rows, 25 of them in control logic. Eight rows left it
@@ -227,109 +229,115 @@ The top tests are listed below with their builds from ``regress.list``, where
 "all" stands for the six builds of the Makefile. Each also makes the model and
 reference checks of section 1.
 
-==============  ===================  ==============================================================  =======
-Test            Builds               Checks                                                          Finding
-==============  ===================  ==============================================================  =======
-latency         all                  one output word per input word 8 cycles after it, reset bank    none
-                                     passing words unchanged
-two_lanes       all                  impulses on each lane under a random bank, extreme samples,     none
-                                     outer taps across words
-fg_bank         all                  shadow loads, commit landing at the first swap point, STATUS    none
-                                     pending bits, banks after the commit, SWAP and COMMIT_DONE
-commit_edges    all                  commits one edge before a block start, on it, one to three      none
-                                     edges after it and mid-block
-r5_enable       all                  load, commit and enable in one block in three orders, then the  R5
-                                     loaded bank runs the next block
-r5_disable      all                  ENABLE cleared with an update swap pending, shadow writes and   R5
-                                     commits refused up to the landing edge, taken after it
-r13_clamp       all                  staged and in-force clamps, commit refused for a minimum above  R13
-                                     its maximum, clamp write refused behind it, banks saturated
-reset_mid       all                  resets in mid-traffic, APB access and word in the first cycle   none
-                                     after reset, transfer held through reset
-regmap          all                  reset values, RW and read-only bits, unmapped and unaligned     none
-                                     addresses, strobes, OVR_STICKY, STREAM_GAP, W1C, irq, counters
-adapt           all                  updates from a skewed bank, gear change, revert once the        none
-                                     bounds are zeroed, irq
-random          all                  500000 and 250000 cycles of mixed APB traffic over streams      none
-                                     with gaps, overrange and full scale, refused writes, resets
-tones           default, b2w8c14,    tones at k*fs/(2*LANES) of both parities, fs/16 with fs/8, DC   R6
-                b16w14c20            with the lowest tone: frozen as degenerate, no update
-dc_alias        default, b16w14c20   tone exactly at fs/LANES 22 dB above white noise (-40 and -62   none
-                                     dBFS at 14 bits, 12 dB higher at 12 bits), reset settings,
-                                     enabled from reset: every enabled block frozen as degenerate
-                                     and not for low power, no update, reset bank held
-s1_coherent     default              noise with a tone of power 0.1 at fs/16: each enabled block     S1
-                                     frozen as coherent, bank held
-clip_burst      default, b2w8c14,    overrange bursts inside the window, across its start or end,    none
-                b16w14c20            scattered or outside it: CLIP_COUNT, clipping above CLIP_LIMIT
-r7_saturation   default, b2w8c14     G of one lane at its upper clamp saturates the output without   R7
-                                     overrange: no clipping freeze, G and the saturation count fall
-block_edges     default, b2w8c14,    BLOCK_LOG2 written around a block start, shadow writes at a     S4
-                b16w14c20            block start, at a swap point and at an enabled block start
-gear_length     default, b4w14c20,   gear change after ACQ_UPDATES, tracking BLOCK_LOG2 after the    none
-                b16w8c14             decision or at a start edge, a commit returns to acquisition
-reset_converge  default, b2w8c14     resets during convergence, in the per-block sequence and in a   none
-                                     window, write in the first cycle after reset, restart
-r9_revert       default, b16w14c20,  reset guard bounds read back, three reverts in each gear on a   R9
-                b16w8c14             step of the lane gains, ARMED kept: METRIC, BAD_RUN, GEAR,
-                                     counters, every coefficient of the last-good bank in force
-                                     after each revert. The active bank is read back in every
-                                     block, GOOD is held to the reset GOOD_BOUND, and the lane
-                                     sum of each field and B's alternating carry must stay
-                                     within LANES/2 of reset
-loop            all                  closed loop on gain, offset and skew mismatch into tracking:    none
-                                     error down 20 dB (within 1.5 dB of the least-squares bank's
-                                     error on the 8-bit builds), no revert, fields against the
-                                     lane mismatch
-r2_gain         default, b16w14c20,  gain of one lane off by +1% or -1%: error down 20 dB, no        R2
-                b2w14c20             revert, G within 0.1% of its target
-r8_offset       default, b16w14c20,  largest offsets of opposite signs on two lanes with the reset   R8
-                b2w14c20             guard: error down 20 dB, no revert, K at each offset
-bandwidth       all                  lanes that differ only in the symmetric outer tap of their      R1
-                                     front end (up to 0.3%) on colored noise, enabled from reset,
-                                     337920 words in blocks of 2^12: the bank less its lane mean
-                                     matches the least-squares bank of the input (B within 10% of
-                                     the largest B deviation, G and S within 25% of it, K within
-                                     1/4 output LSB), no revert
-tracking_long   default, b2w14c20,   mixed mismatch on colored noise from reset into tracking,       R12
-                b16w14c20            blocks of 2^10 words, 2^18 or 2^19 words in tracking, sign
-                                     and magnitude mode: after every update the all-lane mean of
-                                     each field within 1 LSB of its value at the last reset,
-                                     commit or revert
-outlier         all                  one lane committed far from the others (K 4 LSB, G 1%, S and    R12,
-                                     B 0.2%), matched lanes, sign and magnitude mode: all-lane       G1, G2
-                                     mean held, the others' mean within delta/LANES + 1 LSB, the
-                                     outlier closes a quarter of its distance in K, G and S
-g3_switch       default, b2w14c20,   tone at 3297/65536 of the full rate and -1 dBFS with gain,      G1, G3
-                b16w14c20            offset, skew and bandwidth mismatch for 172032 words, then
-                                     noise from 0 to 0.45 at -16 dBFS for 337920 words, blocks of
-                                     2^12, sign mode (and magnitude mode on the default build): B
-                                     of every lane unchanged at every swap point of the tone, then
-                                     G and B less their lane means at the least-squares values of
-                                     the noise (B within 10% and G within 25% of the largest B
-                                     deviation)
-g6_gap          b2w8c14, b2w14c20    invalid word on the word after the window's last word in three  G6
-                                     blocks and two words after it in three others, blocks of
-                                     2^10: the first sets the reason aborted and SNAP_INFO aborted
-                                     and leaves UPDATES and the active bank unchanged, the second
-                                     qualifies and updates
-near_tone       default, b2w8c14,    tone at -1 dBFS with gain, offset, skew and bandwidth           none
-                b16w14c20            mismatch, blocks of 2^10, ACQ_UPDATES 16: on the multiple of
-                                     fs/(2*LANES) or inside its degenerate band every enabled block
-                                     frozen as degenerate with no update, then 0.01408/LANES away
-                                     from it three blocks in four qualify and the interleaving
-                                     error falls by 12 dB in 48 blocks
-revert_again    default, b2w14c20,   noise over 0.02 to 0.08 at -16 dBFS into tracking, tones at     none
-                b16w14c20            0.20 and 0.30 of the full rate (each on the other's image),
-                                     then the noise again, guard bounds written: GOOD, REVERT,
-                                     BAD_RUN and ARMED of every block against the guard rules, a
-                                     revert after every REVERT_COUNT bad blocks with ARMED kept,
-                                     the last-good bank in force after each, the error back within
-                                     3 dB of its level before the tones
-measure         no list              replays a converter-model file and records the output for       none
-                                     ``make targets``, counts the good blocks decided in the last
-                                     quarter of the run
-==============  ===================  ==============================================================  =======
+================  ===================  ==============================================================  =======
+Test              Builds               Checks                                                          Finding
+================  ===================  ==============================================================  =======
+latency           all                  one output word per input word 8 cycles after it, reset bank    none
+                                       passing words unchanged
+two_lanes         all                  impulses on each lane under a random bank, extreme samples,     none
+                                       outer taps across words
+fg_bank           all                  shadow loads, commit landing at the first swap point, STATUS    none
+                                       pending bits, banks after the commit, SWAP and COMMIT_DONE
+commit_edges      all                  commits one edge before a block start, on it, one to three      none
+                                       edges after it and mid-block
+r5_enable         all                  load, commit and enable in one block in three orders, then the  R5
+                                       loaded bank runs the next block
+r5_disable        all                  ENABLE cleared with an update swap pending, shadow writes and   R5
+                                       commits refused up to the landing edge, taken after it
+r13_clamp         all                  staged and in-force clamps, commit refused for a minimum above  R13
+                                       its maximum, clamp write refused behind it, banks saturated
+reset_mid         all                  resets in mid-traffic, APB access and word in the first cycle   none
+                                       after reset, transfer held through reset
+regmap            all                  reset values, RW and read-only bits, unmapped and unaligned     none
+                                       addresses, strobes, OVR_STICKY, STREAM_GAP, W1C, irq, counters
+adapt             all                  updates from a skewed bank, gear change, revert once the        none
+                                       bounds are zeroed, irq
+random            all                  500000 and 250000 cycles of mixed APB traffic over streams      none
+                                       with gaps, overrange and full scale, refused writes, resets
+tones             default, b2w8c14,    tones at k*fs/(2*LANES) of both parities, fs/16 with fs/8, DC   R6
+                  b16w14c20            with the lowest tone: frozen as degenerate, no update
+dc_alias          default, b16w14c20   tone exactly at fs/LANES 22 dB above white noise (-40 and -62   none
+                                       dBFS at 14 bits, 12 dB higher at 12 bits), reset settings,
+                                       enabled from reset: every enabled block frozen as degenerate
+                                       and not for low power, no update, reset bank held
+s1_coherent       default              noise with a tone of power 0.1 at fs/16: each enabled block     S1
+                                       frozen as coherent, bank held
+clip_burst        default, b2w8c14,    overrange bursts inside the window, across its start or end,    none
+                  b16w14c20            scattered or outside it: CLIP_COUNT, clipping above CLIP_LIMIT
+r7_saturation     default, b2w8c14     G of one lane at its upper clamp saturates the output without   R7
+                                       overrange: no clipping freeze, G and the saturation count fall
+block_edges       default, b2w8c14,    BLOCK_LOG2 written around a block start, shadow writes at a     S4
+                  b16w14c20            block start, at a swap point and at an enabled block start
+gear_length       default, b4w14c20,   gear change after ACQ_UPDATES, tracking BLOCK_LOG2 after the    none
+                  b16w8c14             decision or at a start edge, a commit returns to acquisition
+reset_converge    default, b2w8c14     resets during convergence, in the per-block sequence and in a   none
+                                       window, write in the first cycle after reset, restart
+r9_revert         default, b16w14c20,  reset guard bounds read back, three reverts in each gear on a   R9
+                  b16w8c14             step of the lane gains, ARMED kept: METRIC, BAD_RUN, GEAR,
+                                       counters, every coefficient of the last-good bank in force
+                                       after each revert. The active bank is read back in every
+                                       block, GOOD is held to the reset GOOD_BOUND, and the lane
+                                       sum of each field and B's alternating carry must stay
+                                       within LANES/2 of reset
+loop              all                  closed loop on gain, offset and skew mismatch into tracking:    none
+                                       error down 20 dB (within 1.5 dB of the least-squares bank's
+                                       error on the 8-bit builds), no revert, fields against the
+                                       lane mismatch
+r2_gain           default, b16w14c20,  gain of one lane off by +1% or -1%: error down 20 dB, no        R2
+                  b2w14c20             revert, G within 0.1% of its target
+r8_offset         default, b16w14c20,  largest offsets of opposite signs on two lanes with the reset   R8
+                  b2w14c20             guard: error down 20 dB, no revert, K at each offset
+bandwidth         all                  lanes that differ only in the symmetric outer tap of their      R1
+                                       front end (up to 0.3%) on colored noise, enabled from reset,
+                                       337920 words in blocks of 2^12: the bank less its lane mean
+                                       matches the least-squares bank of the input (B within 10% of
+                                       the largest B deviation, G and S within 25% of it, K within
+                                       1/4 output LSB), no revert
+tracking_long     default, b2w14c20,   mixed mismatch on colored noise from reset into tracking,       R12
+                  b16w14c20            blocks of 2^10 words, 2^18 or 2^19 words in tracking, sign
+                                       and magnitude mode: after every update the all-lane mean of
+                                       each field within 1 LSB of its value at the last reset,
+                                       commit or revert
+outlier           all                  one lane committed far from the others (K 4 LSB, G 1%, S and    R12,
+                                       B 0.2%), matched lanes, sign and magnitude mode: all-lane       G1, G2
+                                       mean held, the others' mean within delta/LANES + 1 LSB, the
+                                       outlier closes a quarter of its distance in K, G and S
+g3_switch         default, b2w14c20,   tone at 3297/65536 of the full rate and -1 dBFS with gain,      G1, G3
+                  b16w14c20            offset, skew and bandwidth mismatch for 172032 words, then
+                                       noise from 0 to 0.45 at -16 dBFS for 337920 words, blocks of
+                                       2^12, sign mode (and magnitude mode on the default build): B
+                                       of every lane unchanged at every swap point of the tone, then
+                                       G and B less their lane means at the least-squares values of
+                                       the noise (B within 10% and G within 25% of the largest B
+                                       deviation)
+g6_gap            b2w8c14, b2w14c20    invalid word on the word after the window's last word in three  G6
+                                       blocks and two words after it in three others, blocks of
+                                       2^10: the first sets the reason aborted and SNAP_INFO aborted
+                                       and leaves UPDATES and the active bank unchanged, the second
+                                       qualifies and updates
+near_tone         default, b2w8c14,    tone at -1 dBFS with gain, offset, skew and bandwidth           none
+                  b16w14c20            mismatch, blocks of 2^10, ACQ_UPDATES 16: on the multiple of
+                                       fs/(2*LANES) or inside its degenerate band every enabled block
+                                       frozen as degenerate with no update, then 0.01408/LANES away
+                                       from it three blocks in four qualify and the interleaving
+                                       error falls by 12 dB in 48 blocks
+revert_again      default, b2w14c20,   noise over 0.02 to 0.08 at -16 dBFS into tracking, tones at     none
+                  b16w14c20            0.20 and 0.30 of the full rate (each on the other's image),
+                                       then the noise again, guard bounds written: GOOD, REVERT,
+                                       BAD_RUN and ARMED of every block against the guard rules, a
+                                       revert after every REVERT_COUNT bad blocks with ARMED kept,
+                                       the last-good bank in force after each, the error back within
+                                       3 dB of its level before the tones
+sixteen_mag_tone  b16w14c20            one tone at -1 dBFS (3297 or 28211 of 2^16 bins of the full     K10
+                                       rate) with gain, offset, skew and bandwidth mismatch,
+                                       magnitude mode and reset gears from reset, 2^21 words: the
+                                       spur of the last 2^16 output words within 1.5 dB of the spur
+                                       of the same input through its least-squares bank (G, S and K
+                                       fitted)
+measure           no list              replays a converter-model file and records the output for       none
+                                       ``make targets``, counts the good blocks decided in the last
+                                       quarter of the run
+================  ===================  ==============================================================  =======
 
 The colored noise of ``bandwidth``, ``tracking_long``, ``outlier`` and
 ``g6_gap`` is first-order autoregressive at the full rate (pole 0.9, -18 dBFS
@@ -389,29 +397,30 @@ level was added.
 The long runs of these tests are listed below. They use the reset gears
 unless a block length is given.
 
-==============  ====================  ========================================================
-Test            Builds                Long run
-==============  ====================  ========================================================
-bandwidth       default, b2w14c20,    2^21 words from the enable, the convergence target
-                b4w14c20, b16w14c20
-tracking_long   default               2^25 words in tracking, sign and magnitude mode, about
-                                      6 minutes each
-outlier         default               100 blocks, sign and magnitude mode
-g3_switch       default               reset gears, 2^21 words of the tone and 2^22 of the noise,
-                                      sign and magnitude mode
-g4_drift        default, b16w14c20    noise from 0.15 to 0.35 of the full rate at -18 dBFS rms
-                                      with gain, offset and skew mismatch and equal bandwidths,
-                                      reset gears, sign mode, 2^24 words in tracking: the
-                                      distance of B from the lane mean, its least-squares
-                                      value, grows by at most 4 * 2^q * sqrt(T) + 1 LSB over
-                                      its distance at the gear change after T tracking blocks,
-                                      q the tracking gear's upper B step bound
-near_tone       default, b4w14c20,    200 blocks on the default build, 48 blocks on the
-                b16w8c14, b2w14c20    others
-revert_again    default, b4w14c20     72 blocks of noise, 120 of the tones and 120 of the
-                                      noise again on the default build, the lengths of
-                                      ``regress.list`` on b4w14c20
-==============  ====================  ========================================================
+================  ====================  ========================================================
+Test              Builds                Long run
+================  ====================  ========================================================
+bandwidth         default, b2w14c20,    2^21 words from the enable, the convergence target
+                  b4w14c20, b16w14c20
+tracking_long     default               2^25 words in tracking, sign and magnitude mode, about
+                                        6 minutes each
+outlier           default               100 blocks, sign and magnitude mode
+g3_switch         default               reset gears, 2^21 words of the tone and 2^22 of the noise,
+                                        sign and magnitude mode
+g4_drift          default, b16w14c20    noise from 0.15 to 0.35 of the full rate at -18 dBFS rms
+                                        with gain, offset and skew mismatch and equal bandwidths,
+                                        reset gears, sign mode, 2^24 words in tracking: the
+                                        distance of B from the lane mean, its least-squares
+                                        value, grows by at most 4 * 2^q * sqrt(T) + 1 LSB over
+                                        its distance at the gear change after T tracking blocks,
+                                        q the tracking gear's upper B step bound
+near_tone         default, b4w14c20,    200 blocks on the default build, 48 blocks on the
+                  b16w8c14, b2w14c20    others
+revert_again      default, b4w14c20     72 blocks of noise, 120 of the tones and 120 of the
+                                        noise again on the default build, the lengths of
+                                        ``regress.list`` on b4w14c20
+sixteen_mag_tone  b16w14c20             two more mismatch draws, the lengths of ``regress.list``
+================  ====================  ========================================================
 
 The ``g4_drift`` bound is that of the step size. With error signs no better
 than random, a sign update of 2^q LSB walks about 2^q * sqrt(T) LSB in T
