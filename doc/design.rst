@@ -1486,9 +1486,12 @@ step, the alternating B hold at lag 2 under its own threshold and
 B_SENS_SHIFT at 10. The second drives S from the gradient on the gain-free
 pair difference with the row bound s_row, caps the S step only above
 2^QINIT, holds the alternating B at lag 3 only, sets B_SENS_SHIFT to 4, and
-changes the reset gears of section 9.1. The third, the final design, drives
-B by its weights net of G (section 5.3.6). The excess of the first two on
-the main list is given below (``make gate`` and
+changes the reset gears of section 9.1. The third drives B by its weights
+net of G (section 5.3.6), as the final design does. The figures below were
+taken when each revision was made. Those of the final design, after the
+later changes to the degenerate test, the far term of e_s, the guard and the
+magnitude-mode S bound, are given in section 9.2. The excess of the first
+two on the main list is given below (``make gate`` and
 ``make gate GATE_OPTIONS=--magnitude``, same draw and records).
 
 ==============  =======  =======  =======  =======  =======  =======  ========  ========

@@ -81,7 +81,7 @@ top tests        ``make top-test``        yes  ``regress.list``, 218 runs on six
                                                192 pass and 26 known failures
 Verilator tests  ``make verilator-test``  yes  ``verilator.list``, 15 top and 4 unit runs
 elaboration      ``make elab``            yes  synthesis elaboration check, six builds
-mutants          ``make mutants``         yes  53 rows, 48 killed, four proved
+mutants          ``make mutants``         yes  54 rows, 49 killed, four proved
                                                equivalent, one waived
 formal           ``make formal``          yes  four proofs, nine tasks (section 5)
 algorithm gate   ``make gate``            no   results in design specification section 9.2
@@ -115,11 +115,12 @@ magnitude-mode S bound were run alone from the same list and pass, and its
 two runs of 2^25 words in tracking held
 the all-lane mean of every field within 0.5 LSB in sign and magnitude mode.
 
-The table holds 53 rows, 25 of them in control logic. Eight rows left it
+The table holds 54 rows, 25 of them in control logic. Nine rows left it
 because their lines are gone: M09, M18, M19 and M32 (the step rule,
 rewritten in ``chg_adapt_step.sv`` without D), M24, M25 and M27 (the pass 1
-steps and the cross sums that the error former no longer has) and M43 (the
-skew floor of the first form of e_s). Twelve rows were drawn in their place,
+steps and the cross sums that the error former no longer has), M43 (the
+skew floor of the first form of e_s) and M59 (the S row span, rewritten for
+magnitude mode). Twelve rows were drawn in their place,
 M33 to M40 over the engine and error former files (seed kestrel) and two each
 over ``chg_error_figures.sv`` (seed merlin) and ``chg_error_pass2.sv`` (seed
 hobby). Twelve more, M45 to M56, were drawn over the lines of the statistics,
@@ -129,9 +130,10 @@ them in control logic. M47 and M49 reach a line that only the two-lane and
 four-lane builds build, so they run on b2w8c14 and b4w14c20. M55 applies the
 same fault as M22 to the same line. Five more, M57 to M61, were drawn over
 the lines of the degenerate and DC tests, the guard's revert and the S row
-span (seed juniper-berry). They run on the error former's unit bench at
-b16w14c20, the only build whose S row span has a far term, and on
-``revert_again``. The rows below survive their tests and are proved
+span (seed juniper-berry), and two, M62 and M63, over the lines of the
+magnitude-mode S bound (seed juniper-leaf). They run on the error former's
+unit bench at b16w14c20, the only build whose S row span has a far term,
+and on ``revert_again``. The rows below survive their tests and are proved
 equivalent to the RTL for the reasons given.
 
 =====  ========================  ====================================================
@@ -154,7 +156,7 @@ whose waiver begins with "equivalent", it then runs eqy with the SymbiYosys
 strategy on the module that holds the line (M54 on ``chg_adapt``, which
 encloses it), the original against the mutated copy at the default build,
 with one partition per net, and only a PASS marks the row proved. The last
-run of the final design (``make ci``) killed 48 of the 53 rows and proved
+run of the final design (``make ci``) killed 49 of the 54 rows and proved
 M10, M37, M38 and M54 equivalent. The same proof step fails on M03 and M44,
 which are not equivalent.
 
