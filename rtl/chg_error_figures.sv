@@ -713,10 +713,23 @@ module chg_error_figures #(
   assert property (@(posedge clk) disable iff (check_off) product_valid |-> tag_valid_q[TAG_STAGES-2])
   else $error("chg_error_figures: product and tag out of step");
 
-  a_one_issue :
-  assert property (@(posedge clk) disable iff (check_off) issue |-> !(phase_q >= PHASE_W'(
-      FIRST_ISSUE + FIRST_PRODUCTS) && phase_q < PHASE_W'(DET_ISSUE)))
-  else $error("chg_error_figures: product issued outside its phases");
+  // every product issued exactly once in a sequence
+  logic [TAG_W:0] issue_count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_count_q <= '0;
+    end else if (load) begin
+      issue_count_q <= '0;
+    end else if (issue) begin
+      issue_count_q <= issue_count_q + 1'b1;
+    end
+  end
+
+  a_issue_count :
+  assert property (@(posedge clk) disable iff (check_off) running_q && phase_q == PHASE_W'(
+      LAST_PHASE) |-> issue_count_q == (TAG_W + 1)'(PRODUCTS))
+  else $error("chg_error_figures: products issued other than once each");
 
   // the det comparison against a single subtract
   logic signed [DET_W-1:0] det_check;
