@@ -24,8 +24,8 @@ model and the gate. Defects found at the ports of the released design and
 their causes (K1, K2, K6 to K9) changed the degenerate band, the guard's
 armed rule, the far term of e_s and the reset guard bounds, and the review
 of those changes found K3 to K5 (K4 in the corrector, listed as V15). The
-magnitude-mode S bound at sixteen lanes fixed K10, and its review found K11
-to K13.
+magnitude-mode S bound at sixteen lanes fixed K10, its review found K11 to
+K13, and its mutant run K14.
 Every finding, its fix and the test or run that covers it are listed below.
 Where a later change replaced a fix, the row says so, and the last column
 names the tests and runs of the final design with their state. The severity is high where the fault corrupts data or stops
@@ -642,6 +642,15 @@ and low where only the text or a branch that never acts is wrong.
      - Text corrected: below the full step, and below half of it where c
        times the mantissa is at most 2.
      - None (text).
+   * - K14
+     - The product of c_f(S, S) took cycle 17, the multiplier's last idle
+       cycle, which left the assertion against an issue in the idle cycle
+       with an empty window, so it could no longer fail. Mutant M50, which
+       it had killed, survived.
+     - low
+     - The assertion counts the issues of each sequence against the number
+       of products instead.
+     - ``chg_error_tb`` on four builds and every top-level run.
 
 2. I/Q corrector
 ================

@@ -81,8 +81,8 @@ top tests        ``make top-test``        yes  ``regress.list``, 218 runs on six
                                                192 pass and 26 known failures
 Verilator tests  ``make verilator-test``  yes  ``verilator.list``, 15 top and 4 unit runs
 elaboration      ``make elab``            yes  synthesis elaboration check, six builds
-mutants          ``make mutants``         yes  54 rows, 49 killed, four proved
-                                               equivalent, one waived
+mutants          ``make mutants``         yes  54 rows, 48 killed, four proved
+                                               equivalent, two waived
 formal           ``make formal``          yes  four proofs, nine tasks (section 5)
 algorithm gate   ``make gate``            no   results in design specification section 9.2
 misadjustment    ``make misadjust``       no   results in design specification section 9.1
@@ -109,10 +109,8 @@ are the checks of the revised bandwidth estimate. ``known_failures.list``
 also names eight runs of ``long.list``, four of ``bandwidth`` and two each
 of ``g3_switch`` and ``outlier``, for the same reasons. The
 ``tracking_long`` runs of ``regress.list`` pass on every build. On the final
-design ``make long-test`` passed 226 of the 234 runs of ``long.list``, the
-eight listed runs failing, the two ``sixteen_mag_tone`` runs added with the
-magnitude-mode S bound were run alone from the same list and pass, and its
-two runs of 2^25 words in tracking held
+design ``make long-test`` passed 228 of the 236 runs of ``long.list``, the
+eight listed runs failing, and its two runs of 2^25 words in tracking held
 the all-lane mean of every field within 0.5 LSB in sign and magnitude mode.
 
 The table holds 54 rows, 25 of them in control logic. Nine rows left it
@@ -156,13 +154,22 @@ whose waiver begins with "equivalent", it then runs eqy with the SymbiYosys
 strategy on the module that holds the line (M54 on ``chg_adapt``, which
 encloses it), the original against the mutated copy at the default build,
 with one partition per net, and only a PASS marks the row proved. The last
-run of the final design (``make ci``) killed 49 of the 54 rows and proved
+run of the final design (``make ci``) killed 48 of the 54 rows and proved
 M10, M37, M38 and M54 equivalent. The same proof step fails on M03 and M44,
 which are not equivalent.
 
-M61 survives and is waived (limit 2). It turns the arithmetic shift of the
-block's power sum in the DC test into a logical one, which differs only on a
-negative sum. The sum adds the squared lane samples in SUM_W bits, with at
+M50 and M61 survive and are waived (limit 2). M50 turns the running
+condition of the second issue window of the error figures into an or. Since
+the product of the S bound took the multiplier's last idle cycle, the first
+window ends where the second begins, so the two forms differ only while the
+figures are idle with the phase inside the second window, and an idle phase
+is 0 or one past the last. The proof cuts at the phase register and fails on
+that unreachable state. The idle-cycle assertion that killed M50 before had
+become empty, and an assertion that every product issues exactly once in a
+sequence takes its place.
+
+M61 turns the arithmetic shift of the block's power sum in the DC test into
+a logical one, which differs only on a negative sum. The sum adds the squared lane samples in SUM_W bits, with at
 least two bits above its largest value, so it is never negative, but the
 invariant lies in the accumulators of the error former's front end, and a
 proof within ``chg_error_qual`` cannot see it.
