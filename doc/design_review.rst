@@ -649,8 +649,8 @@ and low where only the text or a branch that never acts is wrong.
        it had killed, survived.
      - low
      - The assertion counts the issues of each sequence against the number
-       of products instead.
-     - ``chg_error_tb`` on four builds and every top-level run.
+       of products instead, and kills M50 again.
+     - ``chg_error_tb`` on four builds and every top-level run, mutant M50.
 
 2. I/Q corrector
 ================

@@ -81,8 +81,8 @@ top tests        ``make top-test``        yes  ``regress.list``, 218 runs on six
                                                192 pass and 26 known failures
 Verilator tests  ``make verilator-test``  yes  ``verilator.list``, 15 top and 4 unit runs
 elaboration      ``make elab``            yes  synthesis elaboration check, six builds
-mutants          ``make mutants``         yes  54 rows, 48 killed, four proved
-                                               equivalent, two waived
+mutants          ``make mutants``         yes  54 rows, 49 killed, four proved
+                                               equivalent, one waived
 formal           ``make formal``          yes  four proofs, nine tasks (section 5)
 algorithm gate   ``make gate``            no   results in design specification section 9.2
 misadjustment    ``make misadjust``       no   results in design specification section 9.1
@@ -90,7 +90,7 @@ RTL targets      ``make targets``         no   design specification section 9.3,
                                                bandwidth case below
 long tests       ``make long-test``       no   ``long.list``, 236 top runs
 synthesis        ``make synth``           no   default build and b16w14c20
-coverage         ``make coverage``        yes  97.42% of lines, 97.20% of branches, 50 of
+coverage         ``make coverage``        yes  97.44% of lines, 96.58% of branches, 50 of
                                                50 cover points hit
 layout           ``make pnr``             no   default build laid out whole, routed-netlist
                                                equivalence, its netlist at gate level
@@ -154,25 +154,20 @@ whose waiver begins with "equivalent", it then runs eqy with the SymbiYosys
 strategy on the module that holds the line (M54 on ``chg_adapt``, which
 encloses it), the original against the mutated copy at the default build,
 with one partition per net, and only a PASS marks the row proved. The last
-run of the final design (``make ci``) killed 48 of the 54 rows and proved
+run of the final design (``make ci``) killed 49 of the 54 rows and proved
 M10, M37, M38 and M54 equivalent. The same proof step fails on M03 and M44,
 which are not equivalent.
 
-M50 and M61 survive and are waived (limit 2). M50 turns the running
-condition of the second issue window of the error figures into an or. Since
-the product of the S bound took the multiplier's last idle cycle, the first
-window ends where the second begins, so the two forms differ only while the
-figures are idle with the phase inside the second window, and an idle phase
-is 0 or one past the last. The proof cuts at the phase register and fails on
-that unreachable state. The idle-cycle assertion that killed M50 before had
-become empty, and an assertion that every product issues exactly once in a
-sequence takes its place.
-
-M61 turns the arithmetic shift of the block's power sum in the DC test into
-a logical one, which differs only on a negative sum. The sum adds the squared lane samples in SUM_W bits, with at
+M61 survives and is waived (limit 2). It turns the arithmetic shift of the
+block's power sum in the DC test into a logical one, which differs only on a
+negative sum. The sum adds the squared lane samples in SUM_W bits, with at
 least two bits above its largest value, so it is never negative, but the
 invariant lies in the accumulators of the error former's front end, and a
-proof within ``chg_error_qual`` cannot see it.
+proof within ``chg_error_qual`` cannot see it. The product of the S bound
+took the multiplier's last idle cycle, which left the assertion against an
+issue in that cycle with an empty window, and M50, which it had killed,
+survived. An assertion that every product issues exactly once in a sequence
+takes its place and kills M50 again.
 
 Case k of ``make targets`` has bandwidth mismatch alone, drawn within +-3% of
 the 0.5 fs front-end corner, on noise from 0 to 0.45 of the full rate at
