@@ -673,18 +673,20 @@ module tb #(
     ref_swaps++;
   endfunction
 
-  // lane filter of the design specification, rounded half to even
-  function automatic void lane_filter(input longint previous, input longint own,
-                                      input longint following, input chg_coef_t coef,
-                                      output longint result, output bit saturated);
+  // lane filter of the design specification, rounded half to even, on
+  // fields in their LSB
+  function automatic void filter_word(input longint previous, input longint own,
+                                      input longint following, input longint g, input longint s,
+                                      input longint b, input longint k, output longint result,
+                                      output bit saturated);
     longint acc;
     longint quotient;
     longint remainder;
     longint half;
     longint low;
     longint high;
-    acc = (own <<< TF) + longint'(coef.g) * own + longint'(coef.s) * (following - previous) +
-          longint'(coef.b) * (following + previous) - (longint'(coef.k) <<< (W - 3));
+    acc = (own <<< TF) + g * own + s * (following - previous) + b * (following + previous) -
+          (k <<< (W - 3));
     quotient  = acc >>> TF;
     remainder = acc - (quotient <<< TF);
     half      = longint'(1) <<< (TF - 1);
@@ -701,6 +703,13 @@ module tb #(
       saturated = 1'b1;
     end
     result = quotient;
+  endfunction
+
+  function automatic void lane_filter(input longint previous, input longint own,
+                                      input longint following, input chg_coef_t coef,
+                                      output longint result, output bit saturated);
+    filter_word(previous, own, following, longint'(coef.g), longint'(coef.s), longint'(coef.b),
+                longint'(coef.k), result, saturated);
   endfunction
 
   function automatic int ring_sample(longint edge_at, int lane);

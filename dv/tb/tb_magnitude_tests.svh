@@ -118,31 +118,20 @@
     return 1'b1;
   endfunction
 
-  // Recorded words 1 to size - 2 through G, S and K in field LSB, with the
-  // lane filter's rounding and limits
+  // Recorded words 1 to size - 2 through G, S and K in field LSB, B at zero
   function automatic void tone_filter(lane_record record, longint field [MAX_LANES][3],
                                       ref int series []);
-    longint acc;
     longint rounded;
-    longint rest;
-    longint x;
     longint previous;
     longint following;
-    longint half;
-    half   = longint'(1) << (TF - 1);
+    bit     saturated;
     series = new[(record.code.size() - 2) * L];
     for (int i = 1; i + 1 < record.code.size(); i++) begin
       for (int m = 0; m < L; m++) begin
-        x         = longint'(record.code[i][m]);
         previous  = longint'((m == 0) ? record.code[i - 1][L - 1] : record.code[i][m - 1]);
         following = longint'((m == L - 1) ? record.code[i + 1][0] : record.code[i][m + 1]);
-        acc       = (x << TF) + field[m][0] * x + field[m][1] * (following - previous) -
-                    (field[m][2] << (W - 3));
-        rounded   = acc >>> TF;
-        rest      = acc - (rounded << TF);
-        if (rest > half || (rest == half && rounded[0])) rounded++;
-        if (rounded > longint'(FULL_SCALE) - 1) rounded = longint'(FULL_SCALE) - 1;
-        if (rounded < -longint'(FULL_SCALE)) rounded = -longint'(FULL_SCALE);
+        filter_word(previous, longint'(record.code[i][m]), following, field[m][0], field[m][1],
+                    0, field[m][2], rounded, saturated);
         series[(i - 1) * L + m] = int'(rounded);
       end
     end

@@ -2477,13 +2477,10 @@
     bank_fit fit_of;
     lane_fit out_fit;
     longint  field [MAX_LANES][4];
-    longint  acc;
     longint  rounded;
-    longint  rest;
-    longint  x;
     longint  previous;
     longint  following;
-    longint  half;
+    bit      saturated;
     fit_of = new(L);
     foreach (record.code[i]) fit_of.add(record.code[i], record.ideal[i]);
     if (!fit_of.solve_lanes()) return 1'b0;
@@ -2493,19 +2490,12 @@
     end
 
     out_fit = new(L);
-    half    = longint'(1) << (TF - 1);
     for (int i = 1; i + 1 < record.code.size(); i++) begin
       for (int m = 0; m < L; m++) begin
-        x         = longint'(record.code[i][m]);
         previous  = longint'((m == 0) ? record.code[i - 1][L - 1] : record.code[i][m - 1]);
         following = longint'((m == L - 1) ? record.code[i + 1][0] : record.code[i][m + 1]);
-        acc       = (x << TF) + field[m][0] * x + field[m][1] * (following - previous) +
-                    field[m][2] * (following + previous) - (field[m][3] << (W - 3));
-        rounded   = acc >>> TF;
-        rest      = acc - (rounded << TF);
-        if (rest > half || (rest == half && rounded[0])) rounded++;
-        if (rounded > longint'(FULL_SCALE) - 1) rounded = longint'(FULL_SCALE) - 1;
-        if (rounded < -longint'(FULL_SCALE)) rounded = -longint'(FULL_SCALE);
+        filter_word(previous, longint'(record.code[i][m]), following, field[m][0], field[m][1],
+                    field[m][2], field[m][3], rounded, saturated);
         out_fit.add(m, real'(rounded), record.ideal[i][m], record.slope[i][m]);
       end
     end
