@@ -531,8 +531,8 @@ and low where only the text or a branch that never acts is wrong.
        the full rate around each multiple on every build (design
        specification, section 5.4).
      - ``near_tone`` on default, b2w8c14 and b16w14c20: outside the band
-       every block qualifies and the error falls, inside it every block is
-       frozen. ``near_tone`` sparrow (near 2*fs/16 at 2^10-word blocks)
+       at least three blocks in four qualify and the error falls, inside it
+       every block is frozen. ``near_tone`` sparrow (near 2*fs/16 at 2^10-word blocks)
        fails and is listed in the known failures.
    * - K2
      - After its first revert the guard never reverted again: a revert
