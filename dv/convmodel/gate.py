@@ -217,6 +217,101 @@ def gate_cases():
     return cases
 
 
+# Tones near fs/LANES and its non-zero multiples (design specification,
+# sections 5.4 and 10). A lane sees a tone at d from such a multiple as a beat
+# of LANES * d cycles per word, and every block mean keeps the beat's partial
+# cycle, which K can take for an offset. The tones are placed by the beat's
+# advance a per acquisition block period (N + 128 words). At a whole a every
+# block sees the same partial cycle, and with N = 2^14 it is close to half a
+# cycle at a = 129 j + 64, the peak of lobe j. An advance half a cycle off
+# alternates the partial cycle from block to block, and a = 128.5 lies at the
+# null between the first two lobes. The list is reported without a target.
+NEAR_BUILDS = ("b2w8c14", "b2w14c20", "b4w14c20", "default", "b16w14c20")
+NEAR_LOBES = 5
+NEAR_LOBES_TWO_LANES = 9
+NEAR_HALF_OFF_LOBES = 3
+NEAR_NULL = 128.5
+# distances inside the degenerate band, and a control far from any multiple
+NEAR_INSIDE = (0.0002, 0.0004)
+NEAR_FAR_BEAT = 0.3
+NEAR_DRAWS = ("kestrel", "plover", "linnet", "wagtail")
+# K is taken as lost where the offset part of the output spur falls by less
+# than the requirements' 20 dB spur reduction. The least-squares K is no
+# reference near fs/2, where S is unobservable and the fit ill-conditioned.
+NEAR_OFFSET_DROP_DB = 20.0
+
+
+def near_points(lanes):
+    """(label, distance) of every tone near one multiple."""
+    period = (1 << PROPOSED["acq"]["block_log2"]) + 128
+    lobes = NEAR_LOBES_TWO_LANES if lanes == 2 else NEAR_LOBES
+    advances = [129 * j + 64 for j in range(lobes)]
+    advances += [129 * j + 64.5 for j in range(NEAR_HALF_OFF_LOBES)] + [NEAR_NULL]
+    points = [(f"d{d:.4f}", d) for d in NEAR_INSIDE]
+    points += [(f"a{a:g}", a / (lanes * period)) for a in sorted(advances)]
+    return points + [("far", NEAR_FAR_BEAT / lanes)]
+
+
+def near_cases():
+    cases = []
+    for build in NEAR_BUILDS:
+        lanes = BUILDS[build][0]
+        multiples = sorted({1, lanes // 2})
+        draws = NEAR_DRAWS if lanes == 2 else NEAR_DRAWS[:2]
+        for multiple in multiples:
+            for label, distance in near_points(lanes):
+                freq = multiple / lanes + (-distance if 2 * multiple == lanes else distance)
+                for draw in draws:
+                    cases.append({"name": f"near-{build}-{multiple}x-{label}-{draw}",
+                                  "build": build, "signal": f"tone:{freq:.12f}@-1",
+                                  "mismatch_seed": draw, "expect": "report",
+                                  "near": (multiple, label, distance)})
+    return cases
+
+
+def near_summary(results):
+    """Every build and distance, the tones near fs/2 apart. The spur parts
+    are those of the run with the least offset drop."""
+    print("near multiples of fs/LANES, full-rate distance d, parts of the output spur in dBc "
+          "before and after, offset drop in dB,")
+    print("runs where K is lost, runs that end above the uncorrected spur and by how much, "
+          "range of qualified blocks")
+    print(f"{'build':<10} {'near':<5} {'point':<7} {'d':>8} {'image':>13} {'offset':>13} "
+          f"{'drop':>5} {'lost':>5} {'worse':>5} {'by':>5} {'qualified':>9}")
+    for build in NEAR_BUILDS:
+        lanes = BUILDS[build][0]
+        if not any(r["build"] == build for r in results):
+            continue
+        for group in sorted({"fs/2" if 2 * m == lanes else "m/L" for m in {1, lanes // 2}}):
+            last_lost = None
+            seen = False
+            for label, distance in near_points(lanes):
+                rows = [r for r in results if r["build"] == build and r["near"][1] == label
+                        and (2 * r["near"][0] == lanes) == (group == "fs/2")]
+                if not rows:
+                    print(f"{build:<10} {group:<5} {label:<7} {distance:8.5f}  no results")
+                    continue
+                seen = True
+                drop = [r["out_parts"]["before"]["offset_db"] - r["out_parts"]["after"]["offset_db"]
+                        for r in rows]
+                worst = rows[int(np.argmin(drop))]
+                part = lambda when, name: worst["out_parts"][when][name]
+                lost = sum(value < NEAR_OFFSET_DROP_DB for value in drop)
+                rise = [r["out_spur"]["after"] - r["out_spur"]["before"] for r in rows]
+                worse = sum(value > 0 for value in rise)
+                qualified = [r["qualified"] / r["blocks"] for r in rows]
+                if lost and label != "far":
+                    last_lost = distance
+                print(f"{build:<10} {group:<5} {label:<7} {distance:8.5f} "
+                      f"{part('before', 'image_db'):6.1f} {part('after', 'image_db'):6.1f} "
+                      f"{part('before', 'offset_db'):6.1f} {part('after', 'offset_db'):6.1f} "
+                      f"{min(drop):5.1f} {lost:>2}/{len(rows):<2} {worse:>2}/{len(rows):<2} "
+                      f"{max(rise):5.1f} {min(qualified):4.2f}-{max(qualified):4.2f}")
+            if seen:
+                edge = "none" if last_lost is None else f"{last_lost:.5f}"
+                print(f"{build:<10} {group:<5} K lost out to d = {edge}")
+
+
 def make_case(spec, words):
     lanes, width, coef_w = BUILDS[spec["build"]]
     build = cm.Build(lanes, width, coef_w)
@@ -387,7 +482,10 @@ def run_case(spec, args, driver, gears):
     coef = {"before": cm.spur_analytic(case, reset)["spur_db"],
             "after": cm.spur_analytic(case, final)["spur_db"],
             "optimum": cm.spur_analytic(case, cm.round_bank(full, case.build))["spur_db"]}
-    periodic = (case.signal.is_tone() or len(tail) % case.words == 0) and "first" not in spec
+    # The near tones lie off the tail's bin grid, where a plain transform
+    # leaks the tone into the offset and image bins.
+    periodic = (case.signal.is_tone() or len(tail) % case.words == 0) \
+        and "first" not in spec and "near" not in spec
     window = "rect" if periodic else "blackmanharris"
     segment = len(tail) * lanes if window == "rect" else 1 << 16
     first = clocks - 7 - len(tail)
@@ -492,6 +590,9 @@ def run_case(spec, args, driver, gears):
                          B=field_error(reset, full, "B")),
         "b_cost": float(b_cost), "d1": fit_sensitivity, "field_spur": field_spur,
         "coef_spur": coef, "out_spur": {k: v["spur_db"] for k, v in spur_out.items()},
+        "out_parts": {when: {k: spur_out[when][k] for k in ("image_db", "offset_db")}
+                      for when in ("before", "after")},
+        "near": spec.get("near"),
         "out_floor": spur_out["optimum"]["floor_db"],
         "steady": float(steady), "steady_coef": float(steady_coef),
         "measured_track": None if measured is None else [round(float(v), 2) for v in measured],
@@ -641,6 +742,8 @@ def main():
     parser.add_argument("--json", help="write every result here")
     parser.add_argument("--jobs", type=int, default=2, help="cases run at once")
     parser.add_argument("--magnitude", action="store_true", help="run the engine in magnitude mode")
+    parser.add_argument("--near", action="store_true",
+                        help="run the tones near multiples of fs/LANES in place of the gate list")
     parser.add_argument("--model", default=os.path.join(ROOT, "dv", "model", "chg_model.c"),
                         help="model source to link")
     args = parser.parse_args()
@@ -656,7 +759,7 @@ def main():
     results = []
     passed = failed = 0
     prefixes = [p for p in args.only.split(",") if p]
-    specs = [spec for spec in gate_cases()
+    specs = [spec for spec in (near_cases() if args.near else gate_cases())
              if not prefixes or any(spec["name"].startswith(p) for p in prefixes)]
     # cases of 2^24 samples or more need several GB each and run one at a time
     heavy = lambda spec: spec.get("words", args.words) * BUILDS[spec["build"]][0] >= 1 << 24
@@ -677,6 +780,8 @@ def main():
         print("    spur with one engine field in the least-squares bank: "
               + " ".join(f"{k} {v:.1f}" for k, v in result["field_spur"].items()))
         results.append(result)
+    if args.near:
+        near_summary(results)
     if args.json:
         with open(args.json, "w") as handle:
             json.dump(results, handle, indent=1, default=float)
