@@ -200,7 +200,8 @@ $(PYLIB)/.installed: dv/convmodel/requirements.txt
 	python3 -m pip install --quiet --target $(PYLIB) -r $<
 	@touch $@
 
-# GATE_OPTIONS=--magnitude runs the engine in magnitude mode
+# GATE_OPTIONS=--magnitude runs the engine in magnitude mode, and
+# GATE_OPTIONS=--near the tones near multiples of fs/LANES in place of the gate list
 gate: $(PYLIB)/.installed
 	@mkdir -p $(BUILD_DIR)/gate
 	$(PYTHON_ENV) python3 dv/convmodel/gate.py --build-dir $(BUILD_DIR)/gate --gears reset \
