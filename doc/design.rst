@@ -592,13 +592,26 @@ the full rate, the lag sums are cos(2*pi*LANES*d) times the power sums, so
 the lag conditions freeze tones with abs(d) < acos(1 - 2^-DEGEN_SHIFT) /
 (2*pi*LANES). DEGEN_SHIFT resets to 18 - 2*log2(LANES) (16, 14, 12 and 10 at
 2, 4, 8 and 16 lanes), which sets that band to +-0.00044 of the full rate on
-every build. Noise on the input narrows the band. The last condition holds
-when the lane means carry all but 2^-DC_SHIFT of the block power. DC_SHIFT
-is fixed at 6, so DC and the DC aliases (tones at fs/LANES and its
-multiples) are frozen on every build while they lie more than 18 dB above
-the rest of the input. A tone near a multiple passes through many cycles of
-its beat within a block, its lane means stay small, and only the lag
-conditions can freeze it. The coherent test catches such tones mixed with other signals:
+every build. Noise on the input narrows the band. Near DC and fs/2 the terms
+that a block's first and last words leave in T - abs(Q) add over the lanes
+instead of cancelling. They can reach the power of one word, which is 4
+times the threshold of an acquisition block at two lanes and as much as it
+at four. A tone inside the band there passes the test in part of its blocks
+at two lanes, and near the edge of the band at four (section 10). The last
+condition holds when the lane means carry all but 2^-DC_SHIFT of the block
+power. DC_SHIFT is fixed at 6, so DC and the DC aliases (tones at fs/LANES
+and its multiples) are frozen on every build while they lie more than 18 dB
+above the rest of the input.
+
+Lane m sees a tone at d from k * fs/(2*LANES) as a beat of LANES * d cycles
+per word at phase pi * k * m / LANES. Near an odd multiple (odd k) the beat
+alternates in sign from word to word and the lane means stay small. Near DC
+the lane means are nearly equal. Near fs/LANES and its non-zero multiples
+each lane mean keeps the partial cycle of the beat, up to
+A / (pi * LANES * d * 2^n) for a tone of amplitude A, at a phase that
+differs from lane to lane (near fs/2 only its sign alternates). These lane
+means stay small only where LANES * d * 2^n is large (section 10). The
+coherent test catches tones at the multiples mixed with other signals:
 each lane then sees a DC (even multiples) or an alternating sequence (odd
 multiples) on top of its noise, which the lag test cannot separate. No test
 catches input whose components lie on each other's interleaving images
@@ -1685,13 +1698,65 @@ the test results those of ``make test`` and ``make long-test``.
   therefore caught at sixteen lanes only from -21.7 dBFS up. A converter
   with larger offsets than specified needs a lower MEAN_SHIFT, or every
   block is frozen as coherent.
-* A tone near an even multiple of fs/(2*LANES) in short blocks. In the
+* Tones near fs/LANES and its non-zero multiples. Each lane mean of such a
+  tone keeps the partial cycle of its beat (section 5.4), and K takes it for
+  an offset. ``make gate GATE_OPTIONS=--near`` runs one tone at -1 dBFS near
+  fs/LANES and near fs/2 with the gate's mismatch draws, at the reset
+  settings in sign mode. It counts K as lost where the offset part of the
+  output spur falls by less than 20 dB. K is lost most where the beat
+  advances by a whole number of cycles per block period (N + 128 words) and
+  leaves about half a cycle in each acquisition block. At n = 14 these are
+  the lobe peaks d = (129 j + 64) / (16512 * LANES) for j = 0, 1 and so on.
+  The table below gives the least drop of the offset spur in dB over the
+  runs at each peak.
+
+  =========  ======  =====  =====  =====  =====
+  Build      j = 0   j = 1  j = 2  j = 3  j = 4
+  =========  ======  =====  =====  =====  =====
+  b2w14c20   -4.9    4.5    8.9    12.1   14.4
+  b4w14c20   5.4     15.1   19.9   23.0   25.4
+  default    3.6     13.4   18.0   21.1   23.4
+  b16w14c20  frozen  14.3   20.1   24.6   28.7
+  =========  ======  =====  =====  =====  =====
+
+  On four to sixteen lanes K is lost at the first two peaks outside the band,
+  out to 0.0029, 0.0015 and 0.0007 of the full rate on four, eight and sixteen
+  lanes, and 18.0 to 20.1 dB is removed at the third (0.0049, 0.0024 and
+  0.0012). At sixteen lanes the first peak (0.00024) lies inside the
+  degenerate band. On b2w14c20 K is lost out to j = 8 (19.9 dB at 0.033 of the
+  full rate), the furthest peak run. Where the beat advances by half a cycle
+  more than at the first three peaks, K removed at least 46.6 dB in every run.
+  Distances between the two were not run. On b2w8c14 K removed only 4.5 to
+  17.3 dB of the offset spur even on a control tone far from any multiple, so
+  that build is left out of these figures.
+
+  Outside the band and away from fs/2 the image is still corrected, to -89.4
+  dBc or below at the near distances on four to sixteen lanes. Near fs/2, S is
+  frozen (section 5.3.3) and the image stays near its uncorrected level (-38
+  to -54 dBc), out to 0.002 of the full rate on two lanes, 0.0029 on four and
+  0.0034 on eight, and at every distance run on sixteen (up to 0.0022). On two
+  lanes, where fs/2 is the only such multiple, 3 of the 104 runs of b2w8c14
+  and b2w14c20 at near distances outside the band ended worse than
+  uncorrected, by up to 0.85 dB. The reset tracking gear moves K of the
+  default build by at most 2^2 LSB of K (2^-8 of an output LSB) per block, and
+  the 15 tracking blocks of a 2^21-word run cannot take back an error of
+  several output LSB.
+
+  In blocks of 2^10 words K is lost further from the multiples. In the
   ``near_tone`` run 0.00176 of the full rate from 2*fs/16 on the default
-  build, in blocks of 2^10 words, each lane sees the tone near DC. Its
-  partial cycles leave up to 40 LSB in every block mean, as much as the lane
-  offsets, so K of no lane converges and the interleaving error does not fall
-  by 12 dB within 48 blocks (``make test``). Gain and delay are corrected.
-  The runs of the same test near fs/(2*LANES) pass.
+  build each lane mean keeps up to 40 LSB, as much as the lane offsets. K of
+  no lane converges and the interleaving error does not fall by 12 dB within
+  48 blocks (``make test``). Gain and delay are corrected. The runs of the
+  same test near fs/(2*LANES) pass.
+* The degenerate band on two and four lanes. The lag conditions freeze a
+  tone inside the band in only part of its blocks near DC and fs/2 on two
+  lanes, and near the edge of the band at fs/2 on four (section 5.4). With
+  one tone at -1 dBFS at 0.0002 and 0.0004 of the full rate from fs/2
+  (``make gate GATE_OPTIONS=--near``), 6% to 7% and 46% of the blocks of the
+  run qualified on b2w14c20, 20% to 22% and 72% to 74% on b2w8c14, and none
+  and 43% on b4w14c20. The bank adapts in those blocks, and on b2w14c20 at
+  0.0002 the output ended worse than uncorrected in two of four runs, by up
+  to 4.9 dB. Tones near DC were not run.
 * Input on its own interleaving images. No test of section 5.4 catches input
   whose components lie on each other's interleaving images (frequencies
   adding up to, or differing by, a multiple of fs/LANES, such as two equal

@@ -85,6 +85,9 @@ mutants          ``make mutants``         yes  54 rows, 49 killed, four proved
                                                equivalent, one waived
 formal           ``make formal``          yes  four proofs, nine tasks (section 5)
 algorithm gate   ``make gate``            no   results in design specification section 9.2
+near tones       ``make gate``            no   with GATE_OPTIONS=--near, tones near
+                                               multiples of fs/LANES, design
+                                               specification section 10
 misadjustment    ``make misadjust``       no   results in design specification section 9.1
 RTL targets      ``make targets``         no   design specification section 9.3, and the
                                                bandwidth case below
