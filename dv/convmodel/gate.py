@@ -222,15 +222,15 @@ def gate_cases():
 # of LANES * d cycles per word, and every block mean keeps the beat's partial
 # cycle, which K can take for an offset. The tones are placed by the beat's
 # advance a per acquisition block period (N + 128 words). At a whole a every
-# block sees the same partial cycle, and with N = 2^14 it is close to half a
-# cycle at a = 129 j + 64, the peak of lobe j. An advance half a cycle off
-# alternates the partial cycle from block to block, and a = 128.5 lies at the
-# null between the first two lobes. The list is reported without a target.
+# block sees the same partial cycle, which lacks a * 128 / (N + 128) cycles of
+# a whole number. Lobe j peaks where that is close to j + 1/2, at
+# a = 129 j + 64 for N = 2^14. An advance half a cycle off alternates the
+# partial cycle from block to block, and a = 128.5 lies at the null between
+# the first two lobes. The list is reported without a target.
 NEAR_BUILDS = ("b2w8c14", "b2w14c20", "b4w14c20", "default", "b16w14c20")
 NEAR_LOBES = 5
 NEAR_LOBES_TWO_LANES = 9
 NEAR_HALF_OFF_LOBES = 3
-NEAR_NULL = 128.5
 # distances inside the degenerate band, and a control far from any multiple
 NEAR_INSIDE = (0.0002, 0.0004)
 NEAR_FAR_BEAT = 0.3
@@ -241,12 +241,17 @@ NEAR_DRAWS = ("kestrel", "plover", "linnet", "wagtail")
 NEAR_OFFSET_DROP_DB = 20.0
 
 
+def near_group(multiple, lanes):
+    return "fs/2" if 2 * multiple == lanes else "m/L"
+
+
 def near_points(lanes):
     """(label, distance) of every tone near one multiple."""
     period = (1 << PROPOSED["acq"]["block_log2"]) + 128
+    spacing = period // 128
     lobes = NEAR_LOBES_TWO_LANES if lanes == 2 else NEAR_LOBES
-    advances = [129 * j + 64 for j in range(lobes)]
-    advances += [129 * j + 64.5 for j in range(NEAR_HALF_OFF_LOBES)] + [NEAR_NULL]
+    peaks = [spacing * j + spacing // 2 for j in range(lobes)]
+    advances = peaks + [peak + 0.5 for peak in peaks[:NEAR_HALF_OFF_LOBES]] + [spacing - 0.5]
     points = [(f"d{d:.4f}", d) for d in NEAR_INSIDE]
     points += [(f"a{a:g}", a / (lanes * period)) for a in sorted(advances)]
     return points + [("far", NEAR_FAR_BEAT / lanes)]
@@ -260,7 +265,8 @@ def near_cases():
         draws = NEAR_DRAWS if lanes == 2 else NEAR_DRAWS[:2]
         for multiple in multiples:
             for label, distance in near_points(lanes):
-                freq = multiple / lanes + (-distance if 2 * multiple == lanes else distance)
+                fs_half = near_group(multiple, lanes) == "fs/2"
+                freq = multiple / lanes + (-distance if fs_half else distance)
                 for draw in draws:
                     cases.append({"name": f"near-{build}-{multiple}x-{label}-{draw}",
                                   "build": build, "signal": f"tone:{freq:.12f}@-1",
@@ -282,12 +288,12 @@ def near_summary(results):
         lanes = BUILDS[build][0]
         if not any(r["build"] == build for r in results):
             continue
-        for group in sorted({"fs/2" if 2 * m == lanes else "m/L" for m in {1, lanes // 2}}):
+        for group in sorted({near_group(m, lanes) for m in {1, lanes // 2}}):
             last_lost = None
             seen = False
             for label, distance in near_points(lanes):
                 rows = [r for r in results if r["build"] == build and r["near"][1] == label
-                        and (2 * r["near"][0] == lanes) == (group == "fs/2")]
+                        and near_group(r["near"][0], lanes) == group]
                 if not rows:
                     print(f"{build:<10} {group:<5} {label:<7} {distance:8.5f}  no results")
                     continue
@@ -482,8 +488,9 @@ def run_case(spec, args, driver, gears):
     coef = {"before": cm.spur_analytic(case, reset)["spur_db"],
             "after": cm.spur_analytic(case, final)["spur_db"],
             "optimum": cm.spur_analytic(case, cm.round_bank(full, case.build))["spur_db"]}
-    # The near tones lie off the tail's bin grid, where a plain transform
-    # leaks the tone into the offset and image bins.
+    # The near list is measured windowed throughout, because its tones inside
+    # the band and its far controls lie off the tail's bin grid, where a plain
+    # transform leaks the tone into the offset and image bins.
     periodic = (case.signal.is_tone() or len(tail) % case.words == 0) \
         and "first" not in spec and "near" not in spec
     window = "rect" if periodic else "blackmanharris"
