@@ -234,7 +234,19 @@ NEAR_HALF_OFF_LOBES = 3
 # distances inside the degenerate band, and a control far from any multiple
 NEAR_INSIDE = (0.0002, 0.0004)
 NEAR_FAR_BEAT = 0.3
+NEAR_LEVEL_DBFS = -1
 NEAR_DRAWS = ("kestrel", "plover", "linnet", "wagtail")
+# Near fs/2 on two lanes K ends near the partial-cycle mean whatever the lane
+# offsets, so the outcome against the uncorrected output depends on how far
+# apart those offsets are and on the tone's phase at the block starts. Two
+# lanes therefore get more draws, each with its own tone phase, the first
+# four again with every offset set to lane 0's, and whole advances between
+# the band edge (a = 14.5) and the first peak.
+NEAR_DRAWS_TWO_LANES = NEAR_DRAWS + ("siskin", "dunlin", "redpoll", "whimbrel", "godwit",
+                                     "shrike", "twite", "stonechat", "avocet", "bunting",
+                                     "dipper", "fieldfare")
+NEAR_EQUAL_OFFSETS = NEAR_DRAWS
+NEAR_EDGE_ADVANCES = (16, 24, 32, 40, 48, 56)
 # K is taken as lost where the offset part of the output spur falls by less
 # than the requirements' 20 dB spur reduction. The least-squares K is no
 # reference near fs/2, where S is unobservable and the fit ill-conditioned.
@@ -252,6 +264,8 @@ def near_points(lanes):
     lobes = NEAR_LOBES_TWO_LANES if lanes == 2 else NEAR_LOBES
     peaks = [spacing * j + spacing // 2 for j in range(lobes)]
     advances = peaks + [peak + 0.5 for peak in peaks[:NEAR_HALF_OFF_LOBES]] + [spacing - 0.5]
+    if lanes == 2:
+        advances += list(NEAR_EDGE_ADVANCES)
     points = [(f"d{d:.4f}", d) for d in NEAR_INSIDE]
     points += [(f"a{a:g}", a / (lanes * period)) for a in sorted(advances)]
     return points + [("far", NEAR_FAR_BEAT / lanes)]
@@ -262,28 +276,63 @@ def near_cases():
     for build in NEAR_BUILDS:
         lanes = BUILDS[build][0]
         multiples = sorted({1, lanes // 2})
-        draws = NEAR_DRAWS if lanes == 2 else NEAR_DRAWS[:2]
+        draws = [(draw, False) for draw in (NEAR_DRAWS_TWO_LANES if lanes == 2
+                                            else NEAR_DRAWS[:2])]
+        if lanes == 2:
+            draws += [(draw, True) for draw in NEAR_EQUAL_OFFSETS]
         for multiple in multiples:
             for label, distance in near_points(lanes):
                 fs_half = near_group(multiple, lanes) == "fs/2"
                 freq = multiple / lanes + (-distance if fs_half else distance)
-                for draw in draws:
-                    cases.append({"name": f"near-{build}-{multiple}x-{label}-{draw}",
-                                  "build": build, "signal": f"tone:{freq:.12f}@-1",
-                                  "mismatch_seed": draw, "expect": "report",
-                                  "near": (multiple, label, distance)})
+                for draw, equal in draws:
+                    tag = f"{draw}-equal" if equal else draw
+                    case = {"name": f"near-{build}-{multiple}x-{label}-{tag}",
+                            "build": build,
+                            "signal": f"tone:{freq:.12f}@{NEAR_LEVEL_DBFS}",
+                            "mismatch_seed": draw, "expect": "report",
+                            "near": (multiple, label, distance)}
+                    if lanes == 2:
+                        case["signal_seed"] = f"{draw}-tone"
+                    if equal:
+                        case["equal_offsets"] = True
+                    cases.append(case)
     return cases
 
 
+def near_amplitude(build, freq):
+    """Amplitude in LSB of a near tone after the nominal front end."""
+    front_end = abs(1.0 / (1.0 + 1j * freq / cm.FRONT_END_BANDWIDTH))
+    return 2.0 ** (BUILDS[build][1] - 1) * 10 ** (NEAR_LEVEL_DBFS / 20) * front_end
+
+
+def partial_mean(build, freq, distance):
+    """Largest block mean in LSB, over the tone's phase, that the beat of a
+    near tone leaves in a lane over an acquisition block."""
+    beat = BUILDS[build][0] * distance
+    block = 1 << PROPOSED["acq"]["block_log2"]
+    return near_amplitude(build, freq) * abs(np.sin(np.pi * beat * block)) \
+        / (block * np.sin(np.pi * beat))
+
+
 def near_summary(results):
-    """Every build and distance, the tones near fs/2 apart. The spur parts
-    are those of the run with the least offset drop."""
+    """Every build and distance, the tones near fs/2 apart. Offset drop, lost
+    K and the spur parts, those of the run with the least drop, leave out
+    the runs with equal lane offsets, which have no offset spur to remove.
+    The ceiling is the offset part left by a K error of the partial-cycle
+    mean p in every lane, an alternating offset of amplitude p near fs/2 and
+    one tone of amplitude p near the other multiples. On two lanes a run can
+    end above the uncorrected spur where half the spread of the lane offsets
+    is below p."""
     print("near multiples of fs/LANES, full-rate distance d, parts of the output spur in dBc "
           "before and after, offset drop in dB,")
     print("runs where K is lost, runs that end above the uncorrected spur and by how much, "
-          "range of qualified blocks")
+          "range of qualified blocks, highest image part after,")
+    print("partial-cycle mean p in LSB, offset part ceiling and highest offset part after in dBc,")
+    print("and the runs that end above the uncorrected spur among those whose lane offsets "
+          "lie within 2 p and further apart")
     print(f"{'build':<10} {'near':<5} {'point':<7} {'d':>8} {'image':>13} {'offset':>13} "
-          f"{'drop':>5} {'lost':>5} {'worse':>5} {'by':>5} {'qualified':>9}")
+          f"{'drop':>5} {'lost':>5} {'worse':>5} {'by':>5} {'qualified':>9} {'image':>6} "
+          f"{'p':>6} {'ceil':>6} {'high':>6} {'close':>11} {'apart':>11}")
     for build in NEAR_BUILDS:
         lanes = BUILDS[build][0]
         if not any(r["build"] == build for r in results):
@@ -294,25 +343,45 @@ def near_summary(results):
             for label, distance in near_points(lanes):
                 rows = [r for r in results if r["build"] == build and r["near"][1] == label
                         and near_group(r["near"][0], lanes) == group]
-                if not rows:
+                drawn = [r for r in rows if not r["equal_offsets"]]
+                if not drawn:
                     print(f"{build:<10} {group:<5} {label:<7} {distance:8.5f}  no results")
                     continue
                 seen = True
-                drop = [r["out_parts"]["before"]["offset_db"] - r["out_parts"]["after"]["offset_db"]
-                        for r in rows]
-                worst = rows[int(np.argmin(drop))]
+                after = lambda r, name: r["out_parts"]["after"][name]
+                drop = [r["out_parts"]["before"]["offset_db"] - after(r, "offset_db")
+                        for r in drawn]
+                worst = drawn[int(np.argmin(drop))]
                 part = lambda when, name: worst["out_parts"][when][name]
                 lost = sum(value < NEAR_OFFSET_DROP_DB for value in drop)
                 rise = [r["out_spur"]["after"] - r["out_spur"]["before"] for r in rows]
                 worse = sum(value > 0 for value in rise)
                 qualified = [r["qualified"] / r["blocks"] for r in rows]
+                freq = cm.Signal.parse(rows[0]["signal"]).components[0].low
+                mean = partial_mean(build, freq, distance)
+                ceiling = "-"
+                if mean > 1e-9:
+                    level = 20 * np.log10(mean / near_amplitude(build, freq)) \
+                        + (10 * np.log10(2) if group == "fs/2" else 0.0)
+                    ceiling = f"{level:.1f}"
+
+                def split(close):
+                    chosen = [value for value, r in zip(rise, rows)
+                              if (r["offset_spread"] < 2 * mean) == close]
+                    if not chosen:
+                        return "-"
+                    return f"{sum(v > 0 for v in chosen)}/{len(chosen)} {max(chosen):+5.1f}"
+
                 if lost and label != "far":
                     last_lost = distance
                 print(f"{build:<10} {group:<5} {label:<7} {distance:8.5f} "
                       f"{part('before', 'image_db'):6.1f} {part('after', 'image_db'):6.1f} "
                       f"{part('before', 'offset_db'):6.1f} {part('after', 'offset_db'):6.1f} "
-                      f"{min(drop):5.1f} {lost:>2}/{len(rows):<2} {worse:>2}/{len(rows):<2} "
-                      f"{max(rise):5.1f} {min(qualified):4.2f}-{max(qualified):4.2f}")
+                      f"{min(drop):5.1f} {lost:>2}/{len(drawn):<2} {worse:>2}/{len(rows):<2} "
+                      f"{max(rise):5.1f} {min(qualified):4.2f}-{max(qualified):4.2f} "
+                      f"{max(after(r, 'image_db') for r in rows):6.1f} {mean:6.2f} {ceiling:>6} "
+                      f"{max(after(r, 'offset_db') for r in rows):6.1f} {split(True):>11} "
+                      f"{split(False):>11}")
             if seen:
                 edge = "none" if last_lost is None else f"{last_lost:.5f}"
                 print(f"{build:<10} {group:<5} K lost out to d = {edge}")
@@ -329,6 +398,8 @@ def make_case(spec, words):
         mismatch.skew[:] = 0.0
     if spec.get("mismatch_off") == "bandwidth":
         mismatch.bandwidth[:] = 0.0
+    if spec.get("equal_offsets"):
+        mismatch.offset[:] = mismatch.offset[0]
     if "gain_step" in spec:
         lane, gain = spec["gain_step"]
         mismatch.gain[lane] = gain
@@ -600,6 +671,8 @@ def run_case(spec, args, driver, gears):
         "out_parts": {when: {k: spur_out[when][k] for k in ("image_db", "offset_db")}
                       for when in ("before", "after")},
         "near": spec.get("near"),
+        "offset_spread": float(np.ptp(case.mismatch.offset)),
+        "equal_offsets": spec.get("equal_offsets", False),
         "out_floor": spur_out["optimum"]["floor_db"],
         "steady": float(steady), "steady_coef": float(steady_coef),
         "measured_track": None if measured is None else [round(float(v), 2) for v in measured],
