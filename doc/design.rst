@@ -1701,46 +1701,81 @@ the test results those of ``make test`` and ``make long-test``.
 * Tones near fs/LANES and its non-zero multiples. Each lane mean of such a
   tone keeps the partial cycle of its beat (section 5.4), and K takes it for
   an offset. ``make gate GATE_OPTIONS=--near`` runs one tone at -1 dBFS near
-  fs/LANES and near fs/2 with the gate's mismatch draws, at the reset
-  settings in sign mode. It counts K as lost where the offset part of the
-  output spur falls by less than 20 dB. K is lost most where the beat
-  advances by a whole number of cycles per block period (N + 128 words) and
-  leaves about half a cycle in each acquisition block. At n = 14 these are
-  the lobe peaks d = (129 j + 64) / (16512 * LANES) for j = 0, 1 and so on.
-  The table below gives the least drop of the offset spur in dB over the
-  runs at each peak.
+  fs/LANES and near fs/2, at the reset settings in sign mode. Four to
+  sixteen lanes get two of the gate's mismatch draws. Two lanes get 16
+  draws, each with its own tone phase, and the first four again with every
+  lane offset equal to lane 0's. The runs count K as lost where the offset
+  part of the output spur falls by less than 20 dB, leaving out the runs
+  with equal offsets. K is lost most where the beat advances by a whole
+  number of cycles per block period (N + 128 words) and leaves about half a
+  cycle in each acquisition block. At n = 14 these are the lobe peaks
+  d = (129 j + 64) / (16512 * LANES) for j = 0, 1 and so on. The table below
+  gives the least drop of the offset spur in dB over the runs at each peak.
 
   =========  ======  =====  =====  =====  =====
   Build      j = 0   j = 1  j = 2  j = 3  j = 4
   =========  ======  =====  =====  =====  =====
-  b2w14c20   -4.9    4.5    8.9    12.1   14.4
+  b2w14c20   -9.5    0.2    4.7    7.7    10.0
   b4w14c20   5.4     15.1   19.9   23.0   25.4
   default    3.6     13.4   18.0   21.1   23.4
   b16w14c20  frozen  14.3   20.1   24.6   28.7
   =========  ======  =====  =====  =====  =====
 
-  On four to sixteen lanes K is lost at the first two peaks outside the band,
-  out to 0.0029, 0.0015 and 0.0007 of the full rate on four, eight and sixteen
-  lanes, and 18.0 to 20.1 dB is removed at the third (0.0049, 0.0024 and
-  0.0012). At sixteen lanes the first peak (0.00024) lies inside the
-  degenerate band. On b2w14c20 K is lost out to j = 8 (19.9 dB at 0.033 of the
-  full rate), the furthest peak run. Where the beat advances by half a cycle
-  more than at the first three peaks, K removed at least 46.6 dB in every run.
-  Distances between the two were not run. On b2w8c14 K removed only 4.5 to
-  17.3 dB of the offset spur even on a control tone far from any multiple, so
-  that build is left out of these figures.
+  On four and eight lanes K is lost at the first three peaks, out to 0.0049
+  and 0.0024 of the full rate, and the fourth removes 23.0 and 21.1 dB. At
+  sixteen lanes the first peak (0.00024) lies inside the degenerate band, K is
+  lost at the second (0.0007), and the third (0.0012) removes 20.1 dB. On
+  b2w14c20 K is lost out to j = 8 (15.9 dB at 0.033 of the full rate), the
+  furthest peak run. Where the beat advances by half a cycle more than at the
+  first three peaks, K removed at least 46.6 dB in every run. Distances
+  between the two were not run. On b2w14c20 K is also lost at every whole
+  advance from the edge of the band to the first peak (least drops of -13.0 to
+  -8.4 dB). On b2w8c14 K removed only 4.6 to 26.1 dB of the offset spur even
+  on a control tone far from any multiple, so that build is left out of these
+  figures.
 
   Outside the band and away from fs/2 the image is still corrected, to -89.4
-  dBc or below at the near distances on four to sixteen lanes. Near fs/2, S is
-  frozen (section 5.3.3) and the image stays near its uncorrected level (-38
-  to -54 dBc), out to 0.002 of the full rate on two lanes, 0.0029 on four and
-  0.0034 on eight, and at every distance run on sixteen (up to 0.0022). On two
-  lanes, where fs/2 is the only such multiple, 3 of the 104 runs of b2w8c14
-  and b2w14c20 at near distances outside the band ended worse than
-  uncorrected, by up to 0.85 dB. The reset tracking gear moves K of the
-  default build by at most 2^2 LSB of K (2^-8 of an output LSB) per block, and
-  the 15 tracking blocks of a 2^21-word run cannot take back an error of
-  several output LSB.
+  dBc or below at the near distances on four to sixteen lanes. Near fs/2, S
+  is frozen (section 5.3.3) out to 0.002 of the full rate on two lanes,
+  0.0029 on four and 0.0034 on eight, and at every distance run on sixteen
+  (up to 0.0022). The image there is corrected by G alone and ended at -38
+  to -54 dBc on four to sixteen lanes and at -34 to -91 dBc on two. The reset
+  tracking gear moves K of the default build by at most 2^2 LSB of K (2^-8
+  of an output LSB) per block, and the 15 tracking blocks of a 2^21-word run
+  cannot take back an error of several output LSB.
+
+  On two lanes fs/2 is the only such multiple. Each lane there keeps a block
+  mean of up to p = A * abs(sin(pi * 2 * d * N)) / (N * sin(pi * 2 * d)) over
+  the tone's phase, with A the tone's amplitude at the lanes and N = 2^n. K
+  ends near the lane offset plus this mean, whatever the offsets are. The
+  offset part of the output then ends near 20 * log10(p / A) + 3 dB, which is
+  -39.4 dBc at 0.00048 of the full rate, -43.0 dBc at the first peak (0.00194)
+  and -57.0 dBc at the third (0.0098). No b2w14c20 run at a whole advance
+  ended above that level by more than 0.1 dB, except one run at 0.00048, 2.8
+  dB above it, in which the degenerate test froze every block and the offset
+  spur kept its uncorrected level. Where the lane offsets lie within 2p of
+  each other, the uncorrected offset spur is below that level, and the output
+  can end worse than uncorrected, inside the band and outside it. The table
+  below gives, for each distance and advance of the beat in cycles per block
+  period, the runs out of 20 that ended above their uncorrected spur and the
+  largest rise.
+
+  ==================  ===========  =====================  =====================
+  Distance from fs/2  Advance      b2w8c14                b2w14c20
+  ==================  ===========  =====================  =====================
+  0.0002 (inside)     6.6          3, up to 2.5 dB        10, up to 5.3 dB
+  0.0004 (inside)     13.2         none                   none
+  0.00048 to 0.00194  16 to 64     3 to 8, up to 8.9 dB   5 to 9, up to 11.5 dB
+  0.00195             64.5         1, 1.5 dB              none
+  0.0039              128.5        2, up to 0.9 dB        none
+  0.0058 to 0.033     193 to 1096  0 to 1, 0.2 dB         none
+  ==================  ===========  =====================  =====================
+
+  The distances from 0.00048 to 0.00194 are the whole advances 16, 24 and so
+  on up to 64. Every run that ended worse had its lane offsets within 2p of
+  each other, except the two b2w8c14 runs at 0.00195 and 0.00586, where p is
+  zero and the output rose by 1.5 and 0.2 dB. On b2w14c20 at 0.00048 the runs
+  with equal offsets rose by up to 11.5 dB and the others by up to 11.3 dB.
 
   In blocks of 2^10 words K is lost further from the multiples. In the
   ``near_tone`` run 0.00176 of the full rate from 2*fs/16 on the default
@@ -1752,11 +1787,11 @@ the test results those of ``make test`` and ``make long-test``.
   tone inside the band in only part of its blocks near DC and fs/2 on two
   lanes, and near the edge of the band at fs/2 on four (section 5.4). With
   one tone at -1 dBFS at 0.0002 and 0.0004 of the full rate from fs/2
-  (``make gate GATE_OPTIONS=--near``), 6% to 7% and 46% of the blocks of the
-  run qualified on b2w14c20, 20% to 22% and 72% to 74% on b2w8c14, and none
-  and 43% on b4w14c20. The bank adapts in those blocks, and on b2w14c20 at
-  0.0002 the output ended worse than uncorrected in two of four runs, by up
-  to 4.9 dB. Tones near DC were not run.
+  (``make gate GATE_OPTIONS=--near``), 6% to 9% and 46% to 49% of the blocks
+  of the run qualified on b2w14c20, 19% to 24% and 71% to 75% on b2w8c14,
+  and none and 43% on b4w14c20. The bank adapts in those blocks, and the
+  outcome on two lanes is given in the table of the previous item. Tones
+  near DC were not run.
 * Input on its own interleaving images. No test of section 5.4 catches input
   whose components lie on each other's interleaving images (frequencies
   adding up to, or differing by, a multiple of fs/LANES, such as two equal
