@@ -1739,7 +1739,7 @@ the test results those of ``make test`` and ``make long-test``.
   is frozen (section 5.3.3) out to 0.002 of the full rate on two lanes,
   0.0029 on four and 0.0034 on eight, and at every distance run on sixteen
   (up to 0.0022). The image there is corrected by G alone and ended at -38
-  to -54 dBc on four to sixteen lanes and at -34 to -91 dBc on two. The reset
+  to -45 dBc on four to sixteen lanes and at -34 to -91 dBc on two. The reset
   tracking gear moves K of the default build by at most 2^2 LSB of K (2^-8
   of an output LSB) per block, and the 15 tracking blocks of a 2^21-word run
   cannot take back an error of several output LSB.
