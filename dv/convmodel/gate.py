@@ -257,6 +257,16 @@ def near_group(multiple, lanes):
     return "fs/2" if 2 * multiple == lanes else "m/L"
 
 
+def near_multiples(lanes):
+    return sorted({1, lanes // 2})
+
+
+def near_freq(multiple, lanes, distance):
+    """Tones lie below fs/2 and above the other multiples."""
+    below = near_group(multiple, lanes) == "fs/2"
+    return multiple / lanes + (-distance if below else distance)
+
+
 def near_points(lanes):
     """(label, distance) of every tone near one multiple."""
     period = (1 << PROPOSED["acq"]["block_log2"]) + 128
@@ -275,15 +285,13 @@ def near_cases():
     cases = []
     for build in NEAR_BUILDS:
         lanes = BUILDS[build][0]
-        multiples = sorted({1, lanes // 2})
         draws = [(draw, False) for draw in (NEAR_DRAWS_TWO_LANES if lanes == 2
                                             else NEAR_DRAWS[:2])]
         if lanes == 2:
             draws += [(draw, True) for draw in NEAR_EQUAL_OFFSETS]
-        for multiple in multiples:
+        for multiple in near_multiples(lanes):
             for label, distance in near_points(lanes):
-                fs_half = near_group(multiple, lanes) == "fs/2"
-                freq = multiple / lanes + (-distance if fs_half else distance)
+                freq = near_freq(multiple, lanes, distance)
                 for draw, equal in draws:
                     tag = f"{draw}-equal" if equal else draw
                     case = {"name": f"near-{build}-{multiple}x-{label}-{tag}",
@@ -301,17 +309,18 @@ def near_cases():
 
 def near_amplitude(build, freq):
     """Amplitude in LSB of a near tone after the nominal front end."""
-    front_end = abs(1.0 / (1.0 + 1j * freq / cm.FRONT_END_BANDWIDTH))
-    return 2.0 ** (BUILDS[build][1] - 1) * 10 ** (NEAR_LEVEL_DBFS / 20) * front_end
+    nominal = cm.Mismatch(*(np.zeros(1) for _ in range(4)))
+    return np.sqrt(2.0 * cm.level_power(NEAR_LEVEL_DBFS, BUILDS[build][1])) \
+        * float(np.abs(nominal.response(freq))[0, 0])
 
 
-def partial_mean(build, freq, distance):
-    """Largest block mean in LSB, over the tone's phase, that the beat of a
-    near tone leaves in a lane over an acquisition block."""
-    beat = BUILDS[build][0] * distance
+def partial_ratio(lanes, distance):
+    """Largest block mean, over the tone's phase and against the tone's
+    amplitude, that the beat of a near tone leaves in a lane over an
+    acquisition block."""
+    beat = lanes * distance
     block = 1 << PROPOSED["acq"]["block_log2"]
-    return near_amplitude(build, freq) * abs(np.sin(np.pi * beat * block)) \
-        / (block * np.sin(np.pi * beat))
+    return abs(np.sin(np.pi * beat * block)) / (block * np.sin(np.pi * beat))
 
 
 def near_summary(results):
@@ -337,7 +346,7 @@ def near_summary(results):
         lanes = BUILDS[build][0]
         if not any(r["build"] == build for r in results):
             continue
-        for group in sorted({near_group(m, lanes) for m in {1, lanes // 2}}):
+        for group in sorted({near_group(m, lanes) for m in near_multiples(lanes)}):
             last_lost = None
             seen = False
             for label, distance in near_points(lanes):
@@ -357,12 +366,12 @@ def near_summary(results):
                 rise = [r["out_spur"]["after"] - r["out_spur"]["before"] for r in rows]
                 worse = sum(value > 0 for value in rise)
                 qualified = [r["qualified"] / r["blocks"] for r in rows]
-                freq = cm.Signal.parse(rows[0]["signal"]).components[0].low
-                mean = partial_mean(build, freq, distance)
+                ratio = partial_ratio(lanes, distance)
+                freq = near_freq(rows[0]["near"][0], lanes, distance)
+                mean = near_amplitude(build, freq) * ratio
                 ceiling = "-"
                 if mean > 1e-9:
-                    level = 20 * np.log10(mean / near_amplitude(build, freq)) \
-                        + (10 * np.log10(2) if group == "fs/2" else 0.0)
+                    level = 20 * np.log10(ratio) + (10 * np.log10(2) if group == "fs/2" else 0.0)
                     ceiling = f"{level:.1f}"
 
                 def split(close):
